@@ -1,0 +1,199 @@
+// ============================================================================
+// ebr_top.sv : branch resolution and recovery unit, top level
+// ============================================================================
+
+module ebr_top
+  import ebr_config_pkg::*;
+  import ebr_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // Rename
+  input  rename_group_t                   rename_ebr_group_i,
+  output rename_status_t                  ebr_rename_status_o,
+  output restore_t                        ebr_rename_restore_o,
+
+  // Commit
+  input  commit_t                         rob_ebr_commit_i,
+
+  // Resolution
+  input  resolution_t [PORTS-1:0]         execute_ebr_result_i,
+
+  // Kill and redirect
+  output kill_t                           ebr_core_kill_o,
+  output redirect_t                       ebr_fetch_redirect_o,
+
+  // Wrong-path events
+  input  event_t [EVENT_PORTS-1:0]        core_ebr_event_i,
+
+  // Register port
+  input  csr_request_t                    csr_ebr_request_i,
+  output logic                            ebr_csr_ready_o,
+  output csr_response_t                   ebr_csr_response_o
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic rst_sync_n;
+
+  ebr_reset_sync u_reset_sync (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rst_sync_no(rst_sync_n)
+  );
+
+  // ==========================================================================
+  // Internal nets
+  // ==========================================================================
+  rename_group_t                  rename_group_a;
+  logic                           rob_flush;
+
+  tag_t           [WIDTH-1:0]     boq_slot_tag_a;
+  cover_t         [WIDTH-1:0]     checkpoint_boq_cover_a;
+  logic           [TAG_COUNT_W-1:0] boq_free_tags_q;
+  tag_t                           boq_tail_q;
+  tag_t                           boq_head_q;
+  tag_mask_t                      boq_live_q;
+
+  tag_t           [PORTS-1:0]     resolve_boq_tag_r1;
+  branch_record_t [PORTS-1:0]     boq_resolve_record_r1;
+  branch_state_e  [PORTS-1:0]     boq_resolve_state_r1;
+  logic           [PORTS-1:0]     resolve_boq_resolved_r1;
+  tag_t                           resolve_boq_winner_r2;
+  branch_record_t                 boq_resolve_record_r2;
+  recovery_t                      resolve_recovery_r2;
+  kill_t                          resolve_kill_q;
+
+  logic                           checkpoint_walker_hit_k;
+  checkpoint_t                    checkpoint_walker_data_k;
+
+  logic [SLOT_COUNT_W-1:0]        walker_boq_commit_branches;
+  restore_t                       walker_restore_q;
+  logic                           walker_block_q;
+
+  redirect_t                      frontend_redirect_q;
+
+  // ==========================================================================
+  // Intake gating
+  // ==========================================================================
+  // A group sent against the credit rules is refused here as well as flagged
+  // by the checker, so a misbehaving rename cannot corrupt the queue.
+  always_comb begin
+    rename_group_a = rename_ebr_group_i;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      rename_group_a.slot[slot].valid = rename_ebr_group_i.slot[slot].valid & ~walker_block_q;
+    end
+  end
+
+  assign rob_flush = rob_ebr_commit_i.flush;
+
+  // ==========================================================================
+  // Branch order queue
+  // ==========================================================================
+  ebr_boq u_boq (
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_sync_n),
+    .rename_boq_group_a         (rename_group_a),
+    .checkpoint_boq_cover_a     (checkpoint_boq_cover_a),
+    .boq_slot_tag_a             (boq_slot_tag_a),
+    .boq_free_tags_q            (boq_free_tags_q),
+    .boq_tail_q                 (boq_tail_q),
+    .boq_head_q                 (boq_head_q),
+    .boq_live_q                 (boq_live_q),
+    .resolve_boq_tag_r1         (resolve_boq_tag_r1),
+    .boq_resolve_record_r1      (boq_resolve_record_r1),
+    .boq_resolve_state_r1       (boq_resolve_state_r1),
+    .resolve_boq_resolved_r1    (resolve_boq_resolved_r1),
+    .resolve_boq_winner_r2      (resolve_boq_winner_r2),
+    .boq_resolve_record_r2      (boq_resolve_record_r2),
+    .resolve_recovery_r2        (resolve_recovery_r2),
+    .walker_boq_commit_branches (walker_boq_commit_branches),
+    .rob_flush                  (rob_flush)
+  );
+
+  // ==========================================================================
+  // Checkpoint store
+  // ==========================================================================
+  ebr_checkpoint_store u_checkpoint_store (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_sync_n),
+    .rename_checkpoint_group_a(rename_group_a),
+    .boq_slot_tag_a           (boq_slot_tag_a),
+    .checkpoint_boq_cover_a   (checkpoint_boq_cover_a),
+    .boq_live_q               (boq_live_q),
+    .resolve_recovery_r2      (resolve_recovery_r2),
+    .rob_flush                (rob_flush),
+    .walker_restore_q         (walker_restore_q),
+    .checkpoint_walker_hit_k  (checkpoint_walker_hit_k),
+    .checkpoint_walker_data_k (checkpoint_walker_data_k)
+  );
+
+  // ==========================================================================
+  // Rename log and restore engine
+  // ==========================================================================
+  ebr_walker u_walker (
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_sync_n),
+    .rename_walker_group_a      (rename_group_a),
+    .boq_slot_tag_a             (boq_slot_tag_a),
+    .rob_walker_commit          (rob_ebr_commit_i),
+    .walker_boq_commit_branches (walker_boq_commit_branches),
+    .boq_head_q                 (boq_head_q),
+    .resolve_recovery_r2        (resolve_recovery_r2),
+    .checkpoint_walker_hit_k    (checkpoint_walker_hit_k),
+    .checkpoint_walker_data_k   (checkpoint_walker_data_k),
+    .walker_restore_q           (walker_restore_q),
+    .walker_block_q             (walker_block_q)
+  );
+
+  // ==========================================================================
+  // Resolution arbiter
+  // ==========================================================================
+  ebr_resolve u_resolve (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_sync_n),
+    .execute_resolve_result_r1(execute_ebr_result_i),
+    .resolve_boq_tag_r1       (resolve_boq_tag_r1),
+    .boq_resolve_record_r1    (boq_resolve_record_r1),
+    .boq_resolve_state_r1     (boq_resolve_state_r1),
+    .resolve_boq_resolved_r1  (resolve_boq_resolved_r1),
+    .boq_live_q               (boq_live_q),
+    .boq_head_q               (boq_head_q),
+    .resolve_boq_winner_r2    (resolve_boq_winner_r2),
+    .boq_resolve_record_r2    (boq_resolve_record_r2),
+    .walker_block_q           (walker_block_q),
+    .rob_flush                (rob_flush),
+    .resolve_recovery_r2      (resolve_recovery_r2),
+    .resolve_kill_q           (resolve_kill_q)
+  );
+
+  // ==========================================================================
+  // Front-end repair
+  // ==========================================================================
+  ebr_frontend_repair u_frontend_repair (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_sync_n),
+    .resolve_recovery_r2  (resolve_recovery_r2),
+    .boq_resolve_record_r2(boq_resolve_record_r2),
+    .frontend_redirect_q  (frontend_redirect_q)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  // Output flops hold their after-reset values; one gate each forces the
+  // in-reset values while the synchronized reset is low.
+  assign ebr_rename_status_o.free_tags = boq_free_tags_q & {TAG_COUNT_W{rst_sync_n}};
+  assign ebr_rename_status_o.next_tag  = boq_tail_q;
+  assign ebr_rename_status_o.block     = walker_block_q | ~rst_sync_n;
+  assign ebr_rename_restore_o          = walker_restore_q;
+  assign ebr_core_kill_o               = resolve_kill_q;
+  assign ebr_fetch_redirect_o          = frontend_redirect_q;
+
+  // Register block not built yet: no request is accepted
+  assign ebr_csr_ready_o    = 1'b0;
+  assign ebr_csr_response_o = '0;
+
+endmodule : ebr_top
