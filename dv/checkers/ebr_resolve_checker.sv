@@ -1,0 +1,288 @@
+// ============================================================================
+// ebr_resolve_checker.sv : resolution arbiter assertions
+// ============================================================================
+
+module ebr_resolve_checker
+  import ebr_config_pkg::*;
+  import ebr_pkg::*;
+(
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input resolution_t    [PORTS-1:0]    execute_resolve_result_r1,
+  input tag_t           [PORTS-1:0]    resolve_boq_tag_r1,
+  input branch_record_t [PORTS-1:0]    boq_resolve_record_r1,
+  input branch_state_e  [PORTS-1:0]    boq_resolve_state_r1,
+  input logic           [PORTS-1:0]    resolve_boq_resolved_r1,
+  input tag_mask_t                     boq_live_q,
+  input tag_t                          boq_head_q,
+  input tag_t                          resolve_boq_winner_r2,
+  input branch_record_t                boq_resolve_record_r2,
+  input logic                          walker_block_q,
+  input logic                          rob_flush,
+  input recovery_t                     resolve_recovery_r2,
+  input kill_t                         resolve_kill_q
+);
+
+  // ==========================================================================
+  // Age helpers
+  // ==========================================================================
+  // Tags are placed on a line of 2 x TAGS positions. Of two tags less than
+  // TAGS apart, the one further along the line (modulo its length) is younger.
+  localparam int unsigned LINE = 2 * TAGS;
+
+  function automatic int unsigned line_position(input tag_t tag);
+    return tag.wrap ? TAGS + int'(tag.index) : int'(tag.index);
+  endfunction
+
+  function automatic logic strictly_younger(input tag_t first, input tag_t second);
+    int unsigned gap;
+    gap = line_position(first) + LINE - line_position(second);
+    if (gap >= LINE) begin
+      gap = gap - LINE;
+    end
+    return (gap != 0) && (gap < TAGS);
+  endfunction
+
+  function automatic int unsigned head_distance(input int unsigned index,
+                                                input logic [TAG_INDEX_W-1:0] head_index);
+    return (index >= int'(head_index)) ? index - int'(head_index)
+                                       : index + TAGS - int'(head_index);
+  endfunction
+
+  // ==========================================================================
+  // Reference R1
+  // ==========================================================================
+  logic [PORTS-1:0] intake_model;
+  logic [PORTS-1:0] mispredict_model;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      intake_model[port] = 1'b0;
+      if (execute_resolve_result_r1[port].valid && !rob_flush
+          && boq_live_q[execute_resolve_result_r1[port].tag.index]
+          && boq_resolve_state_r1[port] != STATE_RESOLVED) begin
+        intake_model[port] = 1'b1;
+      end
+
+      if (execute_resolve_result_r1[port].taken) begin
+        mispredict_model[port] = !boq_resolve_record_r1[port].current_taken
+                              || (execute_resolve_result_r1[port].target
+                                  != boq_resolve_record_r1[port].current_target);
+      end else begin
+        mispredict_model[port] = boq_resolve_record_r1[port].current_taken;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference R2
+  // ==========================================================================
+  logic [PORTS-1:0]       model_valid_q;
+  tag_t [PORTS-1:0]       model_tag_q;
+  rob_t [PORTS-1:0]       model_rob_q;
+  logic [PORTS-1:0]       model_taken_q;
+  pc_t  [PORTS-1:0]       model_target_q;
+  logic                   model_progress_valid_q;
+  tag_t                   model_progress_tag_q;
+
+  logic [PORTS-1:0]       model_eligible;
+  logic                   model_found;
+  int unsigned            model_best;
+  logic                   model_recovery;
+  tag_mask_t              model_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_valid_q <= '0;
+    end else begin
+      model_valid_q <= intake_model & mispredict_model;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < PORTS; port++) begin
+      model_tag_q[port]    <= execute_resolve_result_r1[port].tag;
+      model_rob_q[port]    <= boq_resolve_record_r1[port].rob;
+      model_taken_q[port]  <= execute_resolve_result_r1[port].taken;
+      model_target_q[port] <= execute_resolve_result_r1[port].target;
+    end
+  end
+
+  always_comb begin
+    model_found = 1'b0;
+    model_best  = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      model_eligible[port] = model_valid_q[port] && boq_live_q[model_tag_q[port].index];
+      if (walker_block_q && model_progress_valid_q
+          && strictly_younger(model_tag_q[port], model_progress_tag_q)) begin
+        model_eligible[port] = 1'b0;
+      end
+      if (model_eligible[port]) begin
+        if (!model_found || strictly_younger(model_tag_q[model_best], model_tag_q[port])) begin
+          model_best = port;
+        end
+        model_found = 1'b1;
+      end
+    end
+    model_recovery = model_found && !rob_flush;
+
+    for (int index = 0; index < TAGS; index++) begin
+      model_mask[index] = head_distance(index, boq_head_q.index)
+                        > head_distance(int'(model_tag_q[model_best].index), boq_head_q.index);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_progress_valid_q <= 1'b0;
+      model_progress_tag_q   <= '0;
+    end else if (rob_flush) begin
+      model_progress_valid_q <= 1'b0;
+    end else if (model_recovery) begin
+      model_progress_valid_q <= 1'b1;
+      model_progress_tag_q   <= model_tag_q[model_best];
+    end
+  end
+
+  // ==========================================================================
+  // Result history
+  // ==========================================================================
+  resolution_t [PORTS-1:0] result_d1;
+  resolution_t [PORTS-1:0] result_d2;
+  logic                    kill_result_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_d1 <= '0;
+      result_d2 <= '0;
+    end else begin
+      result_d1 <= execute_resolve_result_r1;
+      result_d2 <= result_d1;
+    end
+  end
+
+  always_comb begin
+    kill_result_match = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (result_d2[port].valid && result_d2[port].tag == resolve_kill_q.tag) begin
+        kill_result_match = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port protocol
+  // ==========================================================================
+  for (genvar first = 0; first < PORTS; first++) begin : g_first
+    for (genvar second = first + 1; second < PORTS; second++) begin : g_second
+      a_one_result_per_tag : assert property (
+        @(posedge clk_i) disable iff (!rst_ni)
+        !(execute_resolve_result_r1[first].valid
+          && execute_resolve_result_r1[second].valid
+          && execute_resolve_result_r1[first].tag == execute_resolve_result_r1[second].tag)
+      ) else $error("two results for tag %0h in one cycle",
+                    $sampled(execute_resolve_result_r1[first].tag));
+    end
+  end
+
+  // ==========================================================================
+  // Intake
+  // ==========================================================================
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    a_read_tag : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_boq_tag_r1[port] == execute_resolve_result_r1[port].tag
+    );
+  end
+
+  a_intake : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_boq_resolved_r1 == intake_model
+  ) else $error("resolved %b, expected %b",
+                $sampled(resolve_boq_resolved_r1), $sampled(intake_model));
+
+  // ==========================================================================
+  // Oldest select
+  // ==========================================================================
+  a_recovery_valid : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_recovery_r2.valid == model_recovery
+  ) else $error("recovery valid %b, expected %b",
+                $sampled(resolve_recovery_r2.valid), $sampled(model_recovery));
+
+  a_winner_oldest : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery |-> (resolve_recovery_r2.tag == model_tag_q[model_best])
+                    && (resolve_boq_winner_r2 == model_tag_q[model_best])
+  ) else $error("winner %0h, oldest candidate %0h",
+                $sampled(resolve_recovery_r2.tag), $sampled(model_tag_q[model_best]));
+
+  a_winner_payload : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery |-> (resolve_recovery_r2.rob == model_rob_q[model_best])
+                    && (resolve_recovery_r2.taken == model_taken_q[model_best])
+                    && (resolve_recovery_r2.target == model_target_q[model_best])
+                    && (resolve_recovery_r2.covering == boq_resolve_record_r2.covering)
+  );
+
+  // ==========================================================================
+  // Squash mask
+  // ==========================================================================
+  a_squash_mask : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery |-> resolve_recovery_r2.squash_mask == model_mask
+  ) else $error("squash mask %h, expected %h",
+                $sampled(resolve_recovery_r2.squash_mask), $sampled(model_mask));
+
+  // ==========================================================================
+  // Kill
+  // ==========================================================================
+  a_kill_after_recovery : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_recovery_r2.valid |=> resolve_kill_q.valid
+                               && resolve_kill_q.tag == $past(resolve_recovery_r2.tag)
+                               && resolve_kill_q.rob == $past(resolve_recovery_r2.rob)
+                               && resolve_kill_q.squash_mask == $past(resolve_recovery_r2.squash_mask)
+                               && !resolve_kill_q.early
+  );
+
+  a_kill_only_after_recovery : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !resolve_recovery_r2.valid |=> !resolve_kill_q.valid
+  );
+
+  a_kill_after_result : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_kill_q.valid |-> kill_result_match
+  ) else $error("kill of tag %0h without its result two cycles before",
+                $sampled(resolve_kill_q.tag));
+
+  a_kill_reset : assert property (
+    @(posedge clk_i)
+    !rst_ni |=> !resolve_kill_q.valid
+  );
+
+  a_no_kill_after_flush : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rob_flush |=> !resolve_kill_q.valid
+  );
+
+endmodule : ebr_resolve_checker
+
+bind ebr_resolve ebr_resolve_checker u_resolve_checker (
+  .clk_i                    (clk_i),
+  .rst_ni                   (rst_ni),
+  .execute_resolve_result_r1(execute_resolve_result_r1),
+  .resolve_boq_tag_r1       (resolve_boq_tag_r1),
+  .boq_resolve_record_r1    (boq_resolve_record_r1),
+  .boq_resolve_state_r1     (boq_resolve_state_r1),
+  .resolve_boq_resolved_r1  (resolve_boq_resolved_r1),
+  .boq_live_q               (boq_live_q),
+  .boq_head_q               (boq_head_q),
+  .resolve_boq_winner_r2    (resolve_boq_winner_r2),
+  .boq_resolve_record_r2    (boq_resolve_record_r2),
+  .walker_block_q           (walker_block_q),
+  .rob_flush                (rob_flush),
+  .resolve_recovery_r2      (resolve_recovery_r2),
+  .resolve_kill_q           (resolve_kill_q)
+);

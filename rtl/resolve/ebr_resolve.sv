@@ -1,0 +1,243 @@
+// ============================================================================
+// ebr_resolve.sv : resolution intake, oldest mispredict select and kill
+// ============================================================================
+
+module ebr_resolve
+  import ebr_config_pkg::*;
+  import ebr_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // Resolution ports
+  input  resolution_t    [PORTS-1:0]    execute_resolve_result_r1,
+
+  // Branch order queue
+  output tag_t           [PORTS-1:0]    resolve_boq_tag_r1,
+  input  branch_record_t [PORTS-1:0]    boq_resolve_record_r1,
+  input  branch_state_e  [PORTS-1:0]    boq_resolve_state_r1,
+  output logic           [PORTS-1:0]    resolve_boq_resolved_r1,
+  input  tag_mask_t                     boq_live_q,
+  input  tag_t                          boq_head_q,
+  output tag_t                          resolve_boq_winner_r2,
+  input  branch_record_t                boq_resolve_record_r2,
+
+  // Walker and commit
+  input  logic                          walker_block_q,
+  input  logic                          rob_flush,
+
+  // Recovery and kill
+  output recovery_t                     resolve_recovery_r2,
+  output kill_t                         resolve_kill_q
+);
+
+  // ==========================================================================
+  // Types and sizes
+  // ==========================================================================
+  localparam int unsigned LEAVES = 1 << PORT_W;
+  localparam int unsigned NODES  = 2 * LEAVES;
+
+  typedef struct packed {
+    tag_t tag;
+    rob_t rob;
+    logic taken;
+    pc_t  target;
+  } candidate_t;
+
+  // ==========================================================================
+  // R1: intake and mispredict check
+  // ==========================================================================
+  logic [PORTS-1:0] intake_r1;
+  logic [PORTS-1:0] mispredict_r1;
+  logic [PORTS-1:0] candidate_load_r1;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      resolve_boq_tag_r1[port] = execute_resolve_result_r1[port].tag;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      intake_r1[port] = execute_resolve_result_r1[port].valid
+                      & boq_live_q[execute_resolve_result_r1[port].tag.index]
+                      & ((boq_resolve_state_r1[port] == STATE_UNRESOLVED)
+                      |  (boq_resolve_state_r1[port] == STATE_MARKED))
+                      & ~rob_flush;
+
+      mispredict_r1[port] = (execute_resolve_result_r1[port].taken
+                             != boq_resolve_record_r1[port].current_taken)
+                          | (execute_resolve_result_r1[port].taken
+                             & boq_resolve_record_r1[port].current_taken
+                             & (execute_resolve_result_r1[port].target
+                                != boq_resolve_record_r1[port].current_target));
+
+      candidate_load_r1[port] = intake_r1[port] & mispredict_r1[port];
+    end
+  end
+
+  assign resolve_boq_resolved_r1 = intake_r1;
+
+  // ==========================================================================
+  // R2 candidate registers
+  // ==========================================================================
+  logic       [PORTS-1:0] candidate_valid_q;
+  candidate_t [PORTS-1:0] candidate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q <= '0;
+    end else begin
+      candidate_valid_q <= candidate_load_r1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (candidate_load_r1[port]) begin
+        candidate_q[port].tag    <= execute_resolve_result_r1[port].tag;
+        candidate_q[port].rob    <= boq_resolve_record_r1[port].rob;
+        candidate_q[port].taken  <= execute_resolve_result_r1[port].taken;
+        candidate_q[port].target <= execute_resolve_result_r1[port].target;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // R2: liveness and recovery in progress
+  // ==========================================================================
+  logic             progress_valid_q;
+  tag_t             progress_tag_q;
+  logic [PORTS-1:0] eligible_r2;
+
+  // A candidate equal to the recovery in progress is kept, because a marked
+  // branch that resolves against its new path must be recovered again.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      eligible_r2[port] = candidate_valid_q[port]
+                        & boq_live_q[candidate_q[port].tag.index]
+                        & ~(walker_block_q
+                          & progress_valid_q
+                          & tag_older(progress_tag_q, candidate_q[port].tag));
+    end
+  end
+
+  // ==========================================================================
+  // R2: oldest select
+  // ==========================================================================
+  logic [NODES-1:1]             node_valid;
+  tag_t [NODES-1:1]             node_tag;
+  logic [NODES-1:1][PORT_W-1:0] node_port;
+  logic                         take_right;
+
+  always_comb begin
+    node_valid = '0;
+    node_tag   = '0;
+    node_port  = '0;
+    take_right = 1'b0;
+
+    for (int leaf = 0; leaf < PORTS; leaf++) begin
+      node_valid[LEAVES+leaf] = eligible_r2[leaf];
+      node_tag[LEAVES+leaf]   = candidate_q[leaf].tag;
+      node_port[LEAVES+leaf]  = PORT_W'(leaf);
+    end
+
+    for (int node = LEAVES - 1; node >= 1; node--) begin
+      take_right = node_valid[2*node+1]
+                 & (~node_valid[2*node] | tag_older(node_tag[2*node+1], node_tag[2*node]));
+      node_valid[node] = node_valid[2*node] | node_valid[2*node+1];
+      node_tag[node]   = take_right ? node_tag[2*node+1] : node_tag[2*node];
+      node_port[node]  = take_right ? node_port[2*node+1] : node_port[2*node];
+    end
+  end
+
+  logic              winner_valid_r2;
+  tag_t              winner_tag_r2;
+  logic [PORT_W-1:0] winner_port_r2;
+  rob_t              winner_rob_r2;
+  logic              winner_taken_r2;
+  pc_t               winner_target_r2;
+
+  assign winner_valid_r2       = node_valid[1];
+  assign winner_tag_r2         = node_tag[1];
+  assign winner_port_r2        = node_port[1];
+  assign winner_rob_r2         = candidate_q[winner_port_r2].rob;
+  assign winner_taken_r2       = candidate_q[winner_port_r2].taken;
+  assign winner_target_r2      = candidate_q[winner_port_r2].target;
+  assign resolve_boq_winner_r2 = winner_tag_r2;
+
+  // ==========================================================================
+  // R2: squash mask
+  // ==========================================================================
+  tag_mask_t squash_mask_r2;
+  logic      range_split_r2;
+  logic      from_head;
+  logic      to_winner;
+
+  // Every index outside the circular range from the head to the winner is
+  // squashed, including free indices that rename may fill in this cycle.
+  always_comb begin
+    range_split_r2 = winner_tag_r2.index < boq_head_q.index;
+    from_head      = 1'b0;
+    to_winner      = 1'b0;
+    for (int index = 0; index < TAGS; index++) begin
+      from_head = TAG_INDEX_W'(index) >= boq_head_q.index;
+      to_winner = TAG_INDEX_W'(index) <= winner_tag_r2.index;
+      squash_mask_r2[index] = range_split_r2 ? ~(from_head | to_winner)
+                                             : ~(from_head & to_winner);
+    end
+  end
+
+  // ==========================================================================
+  // R2: recovery
+  // ==========================================================================
+  always_comb begin
+    resolve_recovery_r2.valid       = winner_valid_r2 & ~rob_flush;
+    resolve_recovery_r2.tag         = winner_tag_r2;
+    resolve_recovery_r2.rob         = winner_rob_r2;
+    resolve_recovery_r2.covering    = boq_resolve_record_r2.covering;
+    resolve_recovery_r2.squash_mask = squash_mask_r2;
+    resolve_recovery_r2.taken       = winner_taken_r2;
+    resolve_recovery_r2.target      = winner_target_r2;
+  end
+
+  // ==========================================================================
+  // Recovery in progress
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_valid_q <= 1'b0;
+      progress_tag_q   <= '0;
+    end else begin
+      if (rob_flush) begin
+        progress_valid_q <= 1'b0;
+      end else if (resolve_recovery_r2.valid) begin
+        progress_valid_q <= 1'b1;
+      end
+
+      if (resolve_recovery_r2.valid) begin
+        progress_tag_q <= winner_tag_r2;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Kill register
+  // ==========================================================================
+  // The payload is reset as well as the valid bit, so every kill output is
+  // known from the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_kill_q <= '0;
+    end else begin
+      resolve_kill_q.valid <= resolve_recovery_r2.valid;
+      if (resolve_recovery_r2.valid) begin
+        resolve_kill_q.tag         <= winner_tag_r2;
+        resolve_kill_q.rob         <= winner_rob_r2;
+        resolve_kill_q.squash_mask <= squash_mask_r2;
+        resolve_kill_q.early       <= 1'b0;
+      end
+    end
+  end
+
+endmodule : ebr_resolve
