@@ -1,0 +1,373 @@
+.. ===========================================================================
+.. interface.rst : ports, timing and meeting rules of ebr_top
+.. ===========================================================================
+
+=====================================
+Eindhoven-BRU interface specification
+=====================================
+
+1. Overview
+===========
+
+Eindhoven-BRU (ebr_top) tracks every branch of an out-of-order RV64GC core
+from rename to commit. It hands out branch tags at rename, checks each branch
+result against the path that fetch followed, and recovers fetch and rename
+from the oldest mispredict. Rename, the reorder buffer (ROB), the execute
+units, fetch and the direction predictor sit outside the block.
+
+The block has one clock (``clk_i``) and one active-low asynchronous reset
+(``rst_ni``). Every output comes from a flop. Cycle names used below:
+
+* cycle *a*: a rename group is presented and accepted,
+* cycle *t*: a branch result is presented (stage R1),
+* cycle *t+1*: the oldest mispredict is selected (stage R2),
+* cycle *t+2*: kill and redirect are visible at the outputs (stage K),
+* cycle *f*: a flush is presented on the commit port.
+
+All state changes named "at the end of" a cycle take effect at the rising
+clock edge that ends it and are visible in the next cycle.
+
+2. Build parameters
+===================
+
+Each build selects its own copy of ``ebr_config_pkg``. The table lists the
+values that change between builds.
+
+=========================== ======= ======= ======
+Parameter                   Large   Small   Formal
+=========================== ======= ======= ======
+``WIDTH`` (W)               8       4       2
+``ROB_ENTRIES``             512     192     8
+``PHYS_REGS``               384     192     12
+``LOG_REGS``                64      64      4
+``TAGS``                    128     48      8
+``PORTS``                   4       2       2
+``CHECKPOINTS``             32      12      2
+``REPLAY_MAX`` (S)          64      64      7
+``CHECKPOINT_RESERVE`` (R)  8       3       1
+``RESTORE_LIMIT``           11      19      7
+=========================== ======= ======= ======
+
+The free list seen by the block has ``FREELIST_ENTRIES = PHYS_REGS -
+LOG_REGS`` entries (320, 128 and 8). The program counter, return-stack entry
+and event address are 64 bits wide. The folded history and history pointer
+are 10 bits, the path history is 16 bits and the return-stack pointer 5 bits.
+
+2.1 Tags and ROB indices
+------------------------
+
+A tag (``tag_t``) and a ROB index (``rob_t``) hold an index and one wrap
+bit. The index counts from 0 to ``TAGS - 1`` (or ``ROB_ENTRIES - 1``), then
+returns to 0 and the wrap bit toggles. Of two live values, the smaller index
+is older when the wrap bits are equal, and the larger index is older when
+they differ. Live values never span more than ``TAGS`` (or ``ROB_ENTRIES``)
+positions, so the rule is exact.
+
+3. Ports
+========
+
+The port types are packed structs of ``ebr_pkg``. The table lists the ports
+of ebr_top.
+
+=========================== ====== ========================== ======================================
+Port                        Dir    Type                       Purpose
+=========================== ====== ========================== ======================================
+``clk_i``                   in     logic                      core clock
+``rst_ni``                  in     logic                      asynchronous reset, active low
+``rename_ebr_group_i``      in     ``rename_group_t``         rename group, up to W slots
+``ebr_rename_status_o``     out    ``rename_status_t``        free tags, next tag, rename block
+``ebr_rename_restore_o``    out    ``restore_t``              restored map and free-list head
+``rob_ebr_commit_i``        in     ``commit_t``               commit count and flush
+``execute_ebr_result_i``    in     ``resolution_t [PORTS]``   branch results
+``ebr_core_kill_o``         out    ``kill_t``                 kill tag and squash mask
+``ebr_fetch_redirect_o``    out    ``redirect_t``             fetch redirect with front-end state
+``core_ebr_event_i``        in     ``event_t [5]``            wrong-path events (not yet acted on)
+``csr_ebr_request_i``       in     ``csr_request_t``          register request (not yet acted on)
+``ebr_csr_ready_o``         out    logic                      register request accepted
+``ebr_csr_response_o``      out    ``csr_response_t``         register read data
+=========================== ====== ========================== ======================================
+
+3.1 Rename group
+----------------
+
+A rename group is presented in cycle *a*. The table lists the fields of one
+slot (``rename_slot_t``).
+
+=========================== ============ ================================================
+Field                       Width        Meaning
+=========================== ============ ================================================
+``valid``                   1            slot holds an instruction
+``rob``                     ``rob_t``    ROB index of the instruction
+``destination_valid``       1            instruction writes a renamed register
+``destination_logical``     6 (2)        logical register (x0-x31, f0-f31)
+``destination_physical``    9 / 8 (4)    physical register taken from the free list
+``branch``                  1            instruction takes a branch tag
+``info.pc``                 64           branch PC
+``info.kind``               3            conditional, jump, indirect, call, return
+``info.compressed``         1            two-byte instruction
+``info.predicted_taken``    1            predicted direction
+``info.predicted_target``   64           predicted target (see below)
+``info.low_confidence``     1            predictor confidence is low
+``info.folded_history``     10           folded global history
+``info.frontend``           95           history pointer, path history, return-stack pointer and top entry
+=========================== ============ ================================================
+
+The group also carries ``freelist_head``, the free-list head before the
+group. Rename must keep these rules:
+
+* Valid slots are contiguous from slot 0, and their ROB indices are
+  consecutive (slot *i* holds slot 0's index plus *i*).
+* The group's branch count never exceeds ``free_tags`` of the same cycle.
+  A branch slot gets tag ``next_tag`` plus the number of branch slots below
+  it.
+* No group is presented while ``block`` is high. The block also ignores
+  slots presented then.
+* Each slot with ``destination_valid`` takes one free-list entry, so the
+  head after slot *k* is ``freelist_head`` plus the number of such slots from
+  0 to *k*, modulo ``FREELIST_ENTRIES``.
+* For a conditional branch, ``predicted_target`` is always the decoded
+  taken target (PC plus immediate), whatever the predicted direction. Jumps
+  and calls are predicted taken.
+* ``frontend`` is fetch's state before the branch. On a redirect fetch
+  applies the branch itself again, using the kind and direction it is given.
+
+After reset the rename map is the identity (logical register *r* maps to
+physical register *r*) and the free-list head is 0. The block's own copies
+start from the same values.
+
+3.2 Rename status and restore
+-----------------------------
+
+The table lists the rename status fields (``rename_status_t``), all
+registered.
+
+=============== ================ ===============================================
+Field           Width            Meaning
+=============== ================ ===============================================
+``free_tags``   8 / 6 (4)        free tags in this cycle
+``next_tag``    ``tag_t``        tag of the first branch of a group this cycle
+``block``       1                rename must not present a group
+=============== ================ ===============================================
+
+``free_tags`` is exact for the cycle in which it is seen. Frees at commit and
+squashes by a kill show up in it one cycle after their edge.
+
+``ebr_rename_restore_o`` (``restore_t``) is a one-cycle pulse with the map
+(``LOG_REGS`` physical register numbers) and the free-list head that rename
+must take. In a cycle with ``restore.valid`` high, ``block`` is low and
+rename applies the restore before it renames a group presented in the same
+cycle.
+
+3.3 Commit
+----------
+
+``rob_ebr_commit_i`` (``commit_t``) carries ``count``, the number of
+instructions committed in this cycle (0 to W), counted from the block's own
+copy of the ROB head, and ``flush`` with ``flush_head``. On a flush the count
+of the same cycle is applied first and the ROB head copy then becomes
+``flush_head``. The ROB head copy starts at 0 after reset.
+
+The ROB must keep two rules:
+
+* Every committed branch has been resolved.
+* A branch whose result was presented in cycle *t* commits no earlier than
+  *t+3*, and no younger instruction commits or traps before then. A kill for
+  that branch has then been applied to the ROB.
+
+3.4 Resolution
+--------------
+
+Each port of ``execute_ebr_result_i`` (``resolution_t``) carries ``valid``,
+``tag``, ``taken`` and ``target``. Every valid result is taken in the cycle
+it is presented. There is no backpressure. Execute must keep three rules:
+
+* At most one valid result for one tag in one cycle, and one result per
+  branch in its life.
+* ``target`` is the actual target when ``taken`` is set. Jumps, calls,
+  indirect branches and returns always report taken.
+* No result for a squashed tag is presented later than one cycle after the
+  kill or flush that squashed it. With the kill visible in cycle *k*, such
+  results may come in *k* and *k+1* and never from *k+2*. The block drops
+  them, and a tag squashed in *k* is handed out again no earlier than *k+1*,
+  resolvable from *k+2*.
+
+3.5 Kill and redirect
+---------------------
+
+The table lists the kill fields (``kill_t``). ``valid`` is a one-cycle
+pulse in cycle *t+2*.
+
+=============== ================ ===============================================
+Field           Width            Meaning
+=============== ================ ===============================================
+``valid``       1                a recovery starts
+``tag``         ``tag_t``        the mispredicted branch
+``rob``         ``rob_t``        its ROB index
+``squash_mask`` ``TAGS``         one bit per tag index, set for squashed tags
+``early``       1                recovery started by a wrong-path event (always 0 for now)
+=============== ================ ===============================================
+
+Bit *i* of ``squash_mask`` is set for every tag index outside the circular
+range from the queue head to the winner, both ends included. The winner and
+every older live tag survive. Tags handed out in cycles *t* and *t+1* are
+younger than the winner and are covered. The core squashes the ROB entries
+younger than ``rob`` and every operation whose tag bit is set.
+
+The table lists the redirect fields (``redirect_t``). ``valid`` is high in
+exactly the cycles in which the kill is valid.
+
+=============== ================ ===============================================
+Field           Width            Meaning
+=============== ================ ===============================================
+``valid``       1                fetch restarts
+``pc``          64               actual target if taken, else PC + 2 (compressed) or PC + 4
+``frontend``    95               the branch's front-end state from its rename slot
+``kind``        3                the branch kind
+``taken``       1                actual direction
+=============== ================ ===============================================
+
+4. Resolution and recovery
+==========================
+
+4.1 Resolution
+--------------
+
+In R1 (cycle *t*) each valid result is checked against the live tags. A
+result for a tag that is not live is dropped. A kept result marks its branch
+resolved at the end of *t*. The result is a mispredict when the actual
+direction differs from the branch's current direction, or when both are
+taken and the targets differ. The current direction and target are the
+predicted ones until a recovery replaces them. The comparison is the same
+for every kind.
+
+In R2 (cycle *t+1*) each mispredict of R1 is dropped if its tag is no longer
+live, or if a recovery is in progress and the tag is younger than that
+recovery's branch. A mispredict on the branch of the recovery in progress
+itself is kept. The oldest of the rest wins. A mispredict that loses is not
+acted on (the winner's kill squashes it).
+
+4.2 Recovery
+------------
+
+At the end of R2 the winner's recovery is applied inside the block:
+
+* every tag in the squash mask is freed, and the next tag becomes the
+  winner's tag plus one,
+* the winner's current direction and target become the actual ones and the
+  winner stays resolved,
+* the checkpoint policy's replay counter and covering pointer are set from
+  the winner's record (section 5),
+* the restore engine abandons any walk or restore in progress and starts
+  the winner's.
+
+In cycle *t+2* the kill and redirect are visible and ``block`` is high.
+``block`` stays high through the cycle before the restore pulse and is low in
+the restore cycle. A new recovery in the cycle a restore would have been
+loaded cancels that restore and keeps ``block`` high, so a second recovery of
+the same branch restarts from its base.
+
+4.3 Restore
+-----------
+
+Every restore replays the rename log on top of a base map. The base is the
+winner's covering checkpoint when all of these hold:
+
+* the winner's covering pointer is valid,
+* the checkpoint is valid and its owner is the tag recorded with the
+  pointer, checked in R2,
+* that owner lies between the queue head in R2 and the winner, both
+  included.
+
+The checkpoint holds the map and free-list head right after its owner's slot,
+and the replay runs from the entry after the owner to the winner's entry.
+Otherwise the base is the committed map and committed free-list head in
+*t+2*, and the replay runs from the ROB head of *t+2* to the winner's entry.
+Let *n* be the number of entries replayed (0 when the winner owns its
+checkpoint). The restore engine replays W entries per cycle, and the youngest
+write to a logical register wins. The free-list head is counted forward by
+one for each replayed entry with a destination.
+
+The restore pulse carries exactly the rename map right after the winner's
+own slot (a jump or call link included) and the free-list head after it. It
+is visible in cycle *t+3+ceil(n/W)*. Section 5 bounds *n* by ``REPLAY_MAX``,
+so the restore comes no later than *t+11* in the large build and *t+19* in
+the small build.
+
+4.4 Flush
+---------
+
+A flush in cycle *f* is the oldest recovery of all:
+
+* results presented in *f* and mispredicts in R2 in *f* are dropped, and
+  no kill or redirect is loaded in *f*,
+* any walk or restore in progress is abandoned,
+* every tag is squashed at the end of *f*, and the next tag is unchanged,
+* every checkpoint is freed, the covering pointer becomes invalid and the
+  replay counter is cleared.
+
+In *f+1* the restore pulse carries the committed map and committed free-list
+head, including the commits of cycle *f*, and ``block`` is low. The block
+never kills or redirects for a flush.
+
+5. Checkpoint policy
+====================
+
+A replay counter counts the log entries renamed since the last checkpoint on
+the current path. It saturates at ``REPLAY_MAX + 1``. For a branch in slot
+*k* of a group, with counter value *C* at the start of the group, the replay
+length is *C + k + 1*.
+
+* The first branch of the group whose replay length exceeds ``REPLAY_MAX``
+  gets a forced checkpoint.
+* With no forced checkpoint in the group, the first low-confidence branch
+  gets a checkpoint when more than ``CHECKPOINT_RESERVE`` checkpoints are
+  free.
+* At most one branch per group gets a checkpoint.
+
+A branch that gets a checkpoint owns it and has replay length 0. A later
+branch of the same group is covered by it, with the slot distance as its
+replay length. The other branches are covered by the covering pointer of the
+previous groups with replay length *C + k + 1*. After the group the counter
+holds the entries since the last checkpoint.
+
+A checkpoint taken in cycle *a* holds the map after its owner's slot and is
+readable from *a+1*. It is freed at the end of the cycle after its owner
+stops being live (committed or squashed), and at a flush. Forced checkpoints
+that are live together are more than ``REPLAY_MAX`` entries apart within one
+ROB span, so at most ``CHECKPOINT_RESERVE`` of them exist and a forced
+checkpoint always finds a free one. The restore rules of section 4.3 then
+bound *n* by ``REPLAY_MAX``.
+
+6. Reset
+========
+
+While ``rst_ni`` is low, and for two clock edges after it rises, the block
+is in reset: ``free_tags`` is 0, ``block`` is high, ``ebr_csr_ready_o`` is
+low, no pulse output is valid and every input is ignored. The first cycle
+after that accepts a full group, results and a commit. After reset
+``free_tags`` equals ``TAGS``, ``next_tag`` is tag 0 with wrap bit 0, the maps
+are the identity, the free-list heads are 0, the ROB head copy is 0, and
+every checkpoint is free.
+
+7. Meeting rules
+================
+
+The table lists what happens where two requests meet on one tag, checkpoint,
+map entry or RAM.
+
+====================================================== =========================================================
+Case                                                   Outcome
+====================================================== =========================================================
+Results on several ports in one cycle                  all taken; the oldest mispredict wins in R2
+Two valid results for one tag in one cycle              protocol error, flagged by the checker
+Result for a tag being squashed at the same edge        the squash wins; the branch stays free
+Older mispredict during a younger walk                 the walk is abandoned and the older recovery starts
+Younger mispredict during a walk                       dropped
+Mispredict on the branch of the recovery in progress   acted on again, restore restarts from its base
+Flush with a mispredict in R1 or R2, or during a walk  flush wins; nothing of the mispredict leaves the block
+Commit and recovery in one cycle                       both applied; commits only free older tags
+Group and recovery at the same edge                    the group's tags are squashed with its checkpoint
+Capture write and restore read of one checkpoint       only after reallocation; the hit check fails, data unused
+Restore and a group in one cycle                       rename applies the restore first
+Speculative map update and restore at the same edge    the restore wins
+====================================================== =========================================================

@@ -1,0 +1,100 @@
+.. ===========================================================================
+.. microarchitecture.rst : units, pipelines and storage of ebr_top
+.. ===========================================================================
+
+================================
+Eindhoven-BRU microarchitecture
+================================
+
+1. Units
+========
+
+The block is built from the units in the table. Each unit has a bound
+checker module in ``dv/checkers``.
+
+======================== ========================= ====================================================
+Unit                     Module                    Job
+======================== ========================= ====================================================
+Branch order queue       ``ebr_boq``               tags in program order, branch records, live and
+                                                   resolved state, free at commit, squash at kill
+Checkpoint store         ``ebr_checkpoint_store``  checkpoint policy, speculative map, capture,
+                                                   checkpoint RAM, owner and valid per checkpoint
+Restore engine           ``ebr_walker``            base select, log replay, restore pulse, rename block
+Rename log               ``ebr_rename_log``        log by ROB index in W banks, ROB head copy,
+                                                   committed map and free-list head
+Resolution arbiter       ``ebr_resolve``           port intake, mispredict check, oldest select,
+                                                   kill tag and squash mask
+Front-end repair         ``ebr_frontend_repair``   redirect PC and front-end state
+Reset synchronizer       ``ebr_reset_sync``        two-flop release of the asynchronous reset
+RAM wrappers             ``ebr_ram_1r1w``,         flops or ASAP7 macros behind one interface
+                         ``ebr_ram_1rw``
+======================== ========================= ====================================================
+
+The wrong-path event collector, the early-recovery control and the register
+block are not built yet. Their ports exist on ebr_top and are ignored.
+
+2. Pipelines
+============
+
+2.1 Allocation and capture
+--------------------------
+
+The table follows a rename group accepted in cycle *a*.
+
+====== ==================================================================================
+Cycle  Work
+====== ==================================================================================
+a      tags from the tail, branch records written, log entries written, checkpoint
+       policy picks at most one branch, the chosen checkpoint is marked valid with its
+       owner, the group is registered
+a+1    capture: speculative map (still before the group) with slots 0 to k of the
+       registered group laid over it, written to the checkpoint RAM with the free-list
+       head after slot k; the speculative map then takes the whole group
+====== ==================================================================================
+
+The speculative map is updated one cycle late so that the capture still sees
+the mappings that later slots of the same group overwrite.
+
+2.2 Resolution and recovery
+---------------------------
+
+The table follows a result presented in cycle *t*.
+
+====== ==================================================================================
+Cycle  Work
+====== ==================================================================================
+t      R1: record read per port, live check, mispredict check, resolved mark
+t+1    R2: live and in-progress checks, oldest select, winner record read, squash mask,
+       checkpoint read and hit check; recovery applied to queue, policy and walker
+t+2    K: kill and redirect visible, rename block high, base map chosen
+t+3    restore pulse when no replay is needed
+====== ==================================================================================
+
+The R1 read of each port takes only the current direction, target and kind of
+the record. The full record of the winner is read once in R2.
+
+2.3 Restore
+-----------
+
+The restore engine loads its working map in K, either from the checkpoint
+RAM or from the committed map, and then merges W log entries per cycle, one
+from each bank. The last merge loads the restore output register directly,
+so a walk of *n* entries ends in cycle *t+3+ceil(n/W)*. A new recovery or a
+flush abandons the walk at any step.
+
+3. Storage
+==========
+
+The table lists the storage of the large build.
+
+============================ ===================== ===========================================
+Structure                    Size                  Kind
+============================ ===================== ===========================================
+Branch records               128 x about 330 bits  flops
+Checkpoint RAM               32 x 585 bits         13 ASAP7 1R1W register-file macros (32 x 46)
+Speculative and committed    2 x 576 bits          flops
+maps, working map            576 bits              flops
+Rename log                   512 x 25 bits         flops, 8 banks of 64 by ROB index
+============================ ===================== ===========================================
+
+The small build keeps its 12 checkpoints of 520 bits in flops.
