@@ -654,9 +654,11 @@ module ebr_walker_tb;
     end
 
     if (errors != 0) begin
-      $fatal(1, "FAIL: %0d errors", errors);
+      $display("TEST ebr_walker_tb FAILED");
+      $fatal(1, "%0d errors", errors);
     end
-    $display("PASS: %0d cycles, seed %0d", cycles, seed);
+    $display("%0d cycles, seed %0d", cycles, seed);
+    $display("TEST ebr_walker_tb PASSED");
     $finish;
   end
 

@@ -201,7 +201,7 @@ module ebr_walker
       state_d = WALK_BASE;
       block_d = 1'b1;
     end else begin
-      unique case (state_q)
+      case (state_q)
         WALK_BASE: begin
           if (base_done_k) begin
             state_d      = WALK_IDLE;

@@ -1,0 +1,18 @@
+// ============================================================================
+// ebr_waivers.vlt : Verilator lint waivers
+// ============================================================================
+
+`verilator_config
+
+// Units take the shared structs whole and read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used*"
+
+// The sizes package also serves units and testbench code not in every build
+lint_off -rule UNUSEDPARAM -file "*rtl/config/*"
+
+// Event collector and register block are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*core_ebr_event_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*csr_ebr_request_i*"
+
+// Synchronizer stages are reset asynchronously and shift a constant in
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ebr_reset_sync.sv"
