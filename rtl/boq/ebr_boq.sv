@@ -1,0 +1,327 @@
+// ============================================================================
+// ebr_boq.sv : branch order queue
+// ============================================================================
+
+module ebr_boq
+  import ebr_config_pkg::*;
+  import ebr_pkg::*;
+(
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  // Allocation
+  input  rename_group_t                     rename_boq_group_a,
+  input  cover_t         [WIDTH-1:0]        checkpoint_boq_cover_a,
+  output tag_t           [WIDTH-1:0]        boq_slot_tag_a,
+
+  // Queue status
+  output logic           [TAG_COUNT_W-1:0]  boq_free_tags_q,
+  output tag_t                              boq_tail_q,
+  output tag_t                              boq_head_q,
+  output tag_mask_t                         boq_live_q,
+
+  // Resolution reads
+  input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
+  output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
+  output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
+  input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,
+  input  tag_t                              resolve_boq_winner_r2,
+  output branch_record_t                    boq_resolve_record_r2,
+
+  // Recovery, commit and flush
+  input  recovery_t                         resolve_recovery_r2,
+  input  logic           [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
+  input  logic                              rob_flush
+);
+
+  // ==========================================================================
+  // Banking
+  // ==========================================================================
+  // Records are banked by the low tag bits. A group's tags are consecutive,
+  // so each bank takes at most one write per cycle and the slot mux sits in
+  // front of the banks, not in front of every entry. WIDTH must be a power
+  // of two that divides TAGS to keep the low bits across the wrap.
+  localparam int unsigned ROW_W = TAG_INDEX_W - SLOT_W;
+
+  if ((WIDTH < 2) || ((WIDTH & (WIDTH - 1)) != 0) || ((TAGS % WIDTH) != 0)) begin : g_bank_check
+    $error("ebr_boq: WIDTH must be a power of two that divides TAGS");
+  end
+
+  typedef logic [SLOT_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0]  row_t;
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+  branch_record_t                   record_q [TAGS];
+  branch_state_e  [TAGS-1:0]        state_q;
+  tag_mask_t                        live_q;
+  tag_t                             head_q;
+  tag_t                             tail_q;
+  logic           [TAG_COUNT_W-1:0] free_tags_q;
+
+  assign boq_live_q      = live_q;
+  assign boq_head_q      = head_q;
+  assign boq_tail_q      = tail_q;
+  assign boq_free_tags_q = free_tags_q;
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  logic           [WIDTH-1:0]        slot_allocate_a;
+  logic           [SLOT_COUNT_W-1:0] slot_rank_a [WIDTH];
+  logic           [SLOT_COUNT_W-1:0] allocate_count_a;
+  bank_t                             slot_bank_a [WIDTH];
+  branch_record_t [WIDTH-1:0]        slot_record_a;
+
+  // Rank within the group
+  always_comb begin
+    allocate_count_a = '0;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      slot_allocate_a[slot] = rename_boq_group_a.slot[slot].valid &
+                              rename_boq_group_a.slot[slot].branch;
+      slot_rank_a[slot]     = allocate_count_a;
+      allocate_count_a      = allocate_count_a + SLOT_COUNT_W'(slot_allocate_a[slot]);
+    end
+  end
+
+  // Slot tags and banks
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      boq_slot_tag_a[slot] = tag_add(tail_q, TAG_COUNT_W'(slot_rank_a[slot]));
+      slot_bank_a[slot]    = bank_t'(tail_q.index[SLOT_W-1:0] + bank_t'(slot_rank_a[slot]));
+    end
+  end
+
+  // New records
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      slot_record_a[slot].pc               = rename_boq_group_a.slot[slot].info.pc;
+      slot_record_a[slot].kind             = rename_boq_group_a.slot[slot].info.kind;
+      slot_record_a[slot].compressed       = rename_boq_group_a.slot[slot].info.compressed;
+      slot_record_a[slot].predicted_taken  = rename_boq_group_a.slot[slot].info.predicted_taken;
+      slot_record_a[slot].predicted_target = rename_boq_group_a.slot[slot].info.predicted_target;
+      slot_record_a[slot].current_taken    = rename_boq_group_a.slot[slot].info.predicted_taken;
+      slot_record_a[slot].current_target   = rename_boq_group_a.slot[slot].info.predicted_target;
+      slot_record_a[slot].rob              = rename_boq_group_a.slot[slot].rob;
+      slot_record_a[slot].covering         = checkpoint_boq_cover_a[slot];
+      slot_record_a[slot].folded_history   = rename_boq_group_a.slot[slot].info.folded_history;
+      slot_record_a[slot].frontend         = rename_boq_group_a.slot[slot].info.frontend;
+      slot_record_a[slot].record           = '0;
+    end
+  end
+
+  // Bank write ports
+  logic           [WIDTH-1:0] bank_write_a;
+  row_t                       bank_row_a    [WIDTH];
+  branch_record_t             bank_record_a [WIDTH];
+
+  always_comb begin
+    for (int bank = 0; bank < WIDTH; bank++) begin
+      bank_write_a[bank]  = 1'b0;
+      bank_row_a[bank]    = '0;
+      bank_record_a[bank] = '0;
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        if (slot_allocate_a[slot] && (slot_bank_a[slot] == bank_t'(bank))) begin
+          bank_write_a[bank]  = 1'b1;
+          bank_row_a[bank]    = bank_row_a[bank] | boq_slot_tag_a[slot].index[TAG_INDEX_W-1:SLOT_W];
+          bank_record_a[bank] = bank_record_a[bank] | slot_record_a[slot];
+        end
+      end
+    end
+  end
+
+  // Entry write enables
+  tag_mask_t entry_allocate_a;
+
+  always_comb begin
+    for (int entry = 0; entry < TAGS; entry++) begin
+      entry_allocate_a[entry] = bank_write_a[bank_t'(entry)] &&
+                                (bank_row_a[bank_t'(entry)] == row_t'(entry >> SLOT_W));
+    end
+  end
+
+  // ==========================================================================
+  // Resolution and recovery marks
+  // ==========================================================================
+  tag_mask_t entry_resolved_r1;
+  tag_mask_t entry_winner_r2;
+  tag_mask_t entry_squash_r2;
+
+  always_comb begin
+    entry_resolved_r1 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (resolve_boq_resolved_r1[port]) begin
+        entry_resolved_r1[resolve_boq_tag_r1[port].index] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_winner_r2 = '0;
+    entry_squash_r2 = '0;
+    if (resolve_recovery_r2.valid) begin
+      entry_winner_r2[resolve_recovery_r2.tag.index] = 1'b1;
+      entry_squash_r2                                = resolve_recovery_r2.squash_mask;
+    end
+  end
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+  tag_mask_t entry_commit;
+  tag_t      commit_tag [WIDTH];
+
+  always_comb begin
+    entry_commit = '0;
+    for (int rank = 0; rank < WIDTH; rank++) begin
+      commit_tag[rank] = tag_add(head_q, TAG_COUNT_W'(rank));
+      if (SLOT_COUNT_W'(rank) < walker_boq_commit_branches) begin
+        entry_commit[commit_tag[rank].index] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Queue control
+  // ==========================================================================
+  tag_mask_t                  live_d;
+  tag_t                       head_d;
+  tag_t                       tail_d;
+  logic     [TAG_COUNT_W-1:0] free_tags_d;
+  logic     [TAG_COUNT_W-1:0] free_after_recovery;
+  logic                       live_enable;
+  logic                       head_enable;
+  logic                       tail_enable;
+  logic                       free_enable;
+  logic                       commit_any;
+
+  assign commit_any = |walker_boq_commit_branches;
+
+  // Live bits
+  // Allocations in a kill cycle lie outside the kept range, so the squash
+  // mask drops them without a separate gate.
+  always_comb begin
+    live_d = (live_q | entry_allocate_a) & ~entry_commit & ~entry_squash_r2;
+    if (rob_flush) begin
+      live_d = '0;
+    end
+  end
+
+  assign live_enable = rob_flush | resolve_recovery_r2.valid | commit_any | (|slot_allocate_a);
+
+  // Head and tail
+  always_comb begin
+    head_d = tag_add(head_q, TAG_COUNT_W'(walker_boq_commit_branches));
+    if (rob_flush) begin
+      head_d = tail_q;
+    end
+  end
+
+  assign head_enable = rob_flush | commit_any;
+
+  always_comb begin
+    tail_d = tag_add(tail_q, TAG_COUNT_W'(allocate_count_a));
+    if (resolve_recovery_r2.valid) begin
+      tail_d = tag_add(resolve_recovery_r2.tag, TAG_COUNT_W'(1));
+    end
+  end
+
+  assign tail_enable = ~rob_flush & (resolve_recovery_r2.valid | (|slot_allocate_a));
+
+  // Free count
+  // After a kill the live tags are the head (after commit) up to the winner,
+  // so the count comes from the winner's distance and not from a popcount of
+  // the mask, which would sit behind the late oldest select.
+  assign free_after_recovery = TAG_COUNT_W'(TAGS - 1) +
+                               TAG_COUNT_W'(walker_boq_commit_branches) -
+                               tag_distance(head_q, resolve_recovery_r2.tag);
+
+  always_comb begin
+    free_tags_d = free_tags_q + TAG_COUNT_W'(walker_boq_commit_branches) -
+                  TAG_COUNT_W'(allocate_count_a);
+    if (resolve_recovery_r2.valid) begin
+      free_tags_d = free_after_recovery;
+    end
+    if (rob_flush) begin
+      free_tags_d = TAG_COUNT_W'(TAGS);
+    end
+  end
+
+  assign free_enable = live_enable;
+
+  // Control flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q      <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      free_tags_q <= TAG_COUNT_W'(TAGS);
+    end else begin
+      if (live_enable) begin
+        live_q <= live_d;
+      end
+      if (head_enable) begin
+        head_q <= head_d;
+      end
+      if (tail_enable) begin
+        tail_q <= tail_d;
+      end
+      if (free_enable) begin
+        free_tags_q <= free_tags_d;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Branch state
+  // ==========================================================================
+  // A mark on a tag that the same edge squashes still lands, which is
+  // harmless because the tag is dead and allocation rewrites its state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {TAGS{STATE_UNRESOLVED}};
+    end else begin
+      for (int entry = 0; entry < TAGS; entry++) begin
+        if (entry_allocate_a[entry]) begin
+          state_q[entry] <= STATE_UNRESOLVED;
+        end else if (entry_resolved_r1[entry] || entry_winner_r2[entry]) begin
+          state_q[entry] <= STATE_RESOLVED;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Record array
+  // ==========================================================================
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < TAGS; entry++) begin
+      if (entry_allocate_a[entry]) begin
+        record_q[entry] <= bank_record_a[bank_t'(entry)];
+      end else if (entry_winner_r2[entry]) begin
+        record_q[entry].current_taken  <= resolve_recovery_r2.taken;
+        record_q[entry].current_target <= resolve_recovery_r2.target;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+  // An index past the last entry reads entry 0, so that simulation and the
+  // netlist agree when TAGS is not a power of two.
+  function automatic logic [TAG_INDEX_W-1:0] read_entry(input logic [TAG_INDEX_W-1:0] index);
+    return (32'(index) < TAGS) ? index : '0;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      boq_resolve_record_r1[port] = record_q[read_entry(resolve_boq_tag_r1[port].index)];
+      boq_resolve_state_r1[port]  = state_q[read_entry(resolve_boq_tag_r1[port].index)];
+    end
+  end
+
+  assign boq_resolve_record_r2 = record_q[read_entry(resolve_boq_winner_r2.index)];
+
+endmodule : ebr_boq
