@@ -1,0 +1,79 @@
+// ============================================================================
+// ebr_checkpoint_store_checker.sv : checkpoint store assertions
+// ============================================================================
+
+module ebr_checkpoint_store_checker
+  import ebr_config_pkg::*;
+  import ebr_pkg::*;
+(
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input logic                    forced_any_a,
+  input logic                    free_any_a,
+  input logic                    allocate_a,
+  input logic [CHECKPOINTS-1:0]  allocate_mask_a,
+  input logic [CHECKPOINTS-1:0]  checkpoint_valid_q,
+  input logic                    read_enable_r2,
+  input logic [CHECKPOINT_W-1:0] read_address_r2,
+  input logic                    write_enable,
+  input logic [CHECKPOINT_W-1:0] write_address,
+  input logic                    checkpoint_walker_hit_k
+);
+
+  default clocking checker_clock @(posedge clk_i);
+  endclocking
+
+  // The store's flops use this reset asynchronously. Here it only disables
+  // the properties, so no flop is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  forced_finds_free: assert property (forced_any_a |-> free_any_a)
+    else $error("forced checkpoint found none free");
+
+  one_allocation_mask: assert property ($onehot0(allocate_mask_a))
+    else $error("more than one checkpoint allocated in a cycle");
+
+  one_allocation_valid: assert property (
+    $countones(checkpoint_valid_q & ~$past(checkpoint_valid_q)) <= 1
+  ) else $error("more than one valid bit rose in a cycle");
+
+  allocation_from_free: assert property ((allocate_mask_a & checkpoint_valid_q) == '0)
+    else $error("checkpoint allocated while valid");
+
+  valid_count_bound: assert property ($countones(checkpoint_valid_q) <= CHECKPOINTS)
+    else $error("valid checkpoints exceed the store");
+
+  // ==========================================================================
+  // Checkpoint RAM
+  // ==========================================================================
+  no_read_during_write: assert property (
+    !(read_enable_r2 && write_enable && (read_address_r2 == write_address))
+  ) else $error("checkpoint RAM read and written at one address");
+
+  capture_after_allocation: assert property (write_enable |-> $past(allocate_a))
+    else $error("capture without an allocation in the previous cycle");
+
+  hit_was_read: assert property (checkpoint_walker_hit_k |-> $past(read_enable_r2))
+    else $error("restore hit without a RAM read");
+
+endmodule : ebr_checkpoint_store_checker
+
+bind ebr_checkpoint_store ebr_checkpoint_store_checker u_checkpoint_store_checker (
+  .clk_i                  (clk_i),
+  .rst_ni                 (rst_ni),
+  .forced_any_a           (forced_any_a),
+  .free_any_a             (free_any_a),
+  .allocate_a             (allocate_a),
+  .allocate_mask_a        (allocate_mask_a),
+  .checkpoint_valid_q     (checkpoint_valid_q),
+  .read_enable_r2         (restore_read_r2),
+  .read_address_r2        (recovery_covering_r2.id),
+  .write_enable           (capture_valid_q),
+  .write_address          (capture_id_q),
+  .checkpoint_walker_hit_k(checkpoint_walker_hit_k)
+);
