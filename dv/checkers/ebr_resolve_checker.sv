@@ -16,7 +16,6 @@ module ebr_resolve_checker
   input tag_mask_t                     boq_live_q,
   input tag_t                          boq_head_q,
   input tag_t                          resolve_boq_winner_r2,
-  input branch_record_t                boq_resolve_record_r2,
   input logic                          walker_block_q,
   input logic                          rob_flush,
   input recovery_t                     resolve_recovery_r2,
@@ -80,6 +79,7 @@ module ebr_resolve_checker
   logic [PORTS-1:0]       model_valid_q;
   tag_t [PORTS-1:0]       model_tag_q;
   rob_t [PORTS-1:0]       model_rob_q;
+  cover_t [PORTS-1:0]     model_covering_q;
   logic [PORTS-1:0]       model_taken_q;
   pc_t  [PORTS-1:0]       model_target_q;
   logic                   model_progress_valid_q;
@@ -103,6 +103,7 @@ module ebr_resolve_checker
     for (int port = 0; port < PORTS; port++) begin
       model_tag_q[port]    <= execute_resolve_result_r1[port].tag;
       model_rob_q[port]    <= boq_resolve_record_r1[port].rob;
+      model_covering_q[port] <= boq_resolve_record_r1[port].covering;
       model_taken_q[port]  <= execute_resolve_result_r1[port].taken;
       model_target_q[port] <= execute_resolve_result_r1[port].target;
     end
@@ -222,7 +223,7 @@ module ebr_resolve_checker
     model_recovery |-> (resolve_recovery_r2.rob == model_rob_q[model_best])
                     && (resolve_recovery_r2.taken == model_taken_q[model_best])
                     && (resolve_recovery_r2.target == model_target_q[model_best])
-                    && (resolve_recovery_r2.covering == boq_resolve_record_r2.covering)
+                    && (resolve_recovery_r2.covering == model_covering_q[model_best])
   );
 
   // ==========================================================================
@@ -280,7 +281,6 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .boq_live_q               (boq_live_q),
   .boq_head_q               (boq_head_q),
   .resolve_boq_winner_r2    (resolve_boq_winner_r2),
-  .boq_resolve_record_r2    (boq_resolve_record_r2),
   .walker_block_q           (walker_block_q),
   .rob_flush                (rob_flush),
   .resolve_recovery_r2      (resolve_recovery_r2),

@@ -20,7 +20,6 @@ module ebr_resolve
   input  tag_mask_t                     boq_live_q,
   input  tag_t                          boq_head_q,
   output tag_t                          resolve_boq_winner_r2,
-  input  branch_record_t                boq_resolve_record_r2,
 
   // Walker and commit
   input  logic                          walker_block_q,
@@ -38,10 +37,11 @@ module ebr_resolve
   localparam int unsigned NODES  = 2 * LEAVES;
 
   typedef struct packed {
-    tag_t tag;
-    rob_t rob;
-    logic taken;
-    pc_t  target;
+    tag_t   tag;
+    rob_t   rob;
+    cover_t covering;
+    logic   taken;
+    pc_t    target;
   } candidate_t;
 
   // ==========================================================================
@@ -96,7 +96,8 @@ module ebr_resolve
     for (int port = 0; port < PORTS; port++) begin
       if (candidate_load_r1[port]) begin
         candidate_q[port].tag    <= execute_resolve_result_r1[port].tag;
-        candidate_q[port].rob    <= boq_resolve_record_r1[port].rob;
+        candidate_q[port].rob      <= boq_resolve_record_r1[port].rob;
+        candidate_q[port].covering <= boq_resolve_record_r1[port].covering;
         candidate_q[port].taken  <= execute_resolve_result_r1[port].taken;
         candidate_q[port].target <= execute_resolve_result_r1[port].target;
       end
@@ -195,7 +196,7 @@ module ebr_resolve
     resolve_recovery_r2.valid       = winner_valid_r2 & ~rob_flush;
     resolve_recovery_r2.tag         = winner_tag_r2;
     resolve_recovery_r2.rob         = winner_rob_r2;
-    resolve_recovery_r2.covering    = boq_resolve_record_r2.covering;
+    resolve_recovery_r2.covering    = candidate_q[winner_port_r2].covering;
     resolve_recovery_r2.squash_mask = squash_mask_r2;
     resolve_recovery_r2.taken       = winner_taken_r2;
     resolve_recovery_r2.target      = winner_target_r2;
