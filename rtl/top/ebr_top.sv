@@ -162,7 +162,6 @@ module ebr_top
     .boq_live_q               (boq_live_q),
     .boq_head_q               (boq_head_q),
     .resolve_boq_winner_r2    (resolve_boq_winner_r2),
-    .boq_resolve_record_r2    (boq_resolve_record_r2),
     .walker_block_q           (walker_block_q),
     .rob_flush                (rob_flush),
     .resolve_recovery_r2      (resolve_recovery_r2),
@@ -188,9 +187,14 @@ module ebr_top
   assign ebr_rename_status_o.free_tags = boq_free_tags_q & {TAG_COUNT_W{rst_sync_n}};
   assign ebr_rename_status_o.next_tag  = boq_tail_q;
   assign ebr_rename_status_o.block     = walker_block_q | ~rst_sync_n;
-  assign ebr_rename_restore_o          = walker_restore_q;
-  assign ebr_core_kill_o               = resolve_kill_q;
-  assign ebr_fetch_redirect_o          = frontend_redirect_q;
+  always_comb begin
+    ebr_rename_restore_o       = walker_restore_q;
+    ebr_rename_restore_o.valid = walker_restore_q.valid & rst_sync_n;
+    ebr_core_kill_o            = resolve_kill_q;
+    ebr_core_kill_o.valid      = resolve_kill_q.valid & rst_sync_n;
+    ebr_fetch_redirect_o       = frontend_redirect_q;
+    ebr_fetch_redirect_o.valid = frontend_redirect_q.valid & rst_sync_n;
+  end
 
   // Register block not built yet: no request is accepted
   assign ebr_csr_ready_o    = 1'b0;
