@@ -1,0 +1,25 @@
+// ============================================================================
+// ebr_fetch_source.svh : instruction source interface
+// ============================================================================
+
+class ebr_instruction;
+  longint unsigned       pc;
+  bit                    compressed;
+  bit                    branch;
+  ebr_pkg::branch_kind_e kind;
+  longint unsigned       decoded_target;
+  bit                    taken;
+  longint unsigned       next_pc;
+  bit                    destination_valid;
+  int unsigned           destination;
+  bit                    exception;
+  bit                    done;
+  int unsigned           latency;
+  int                    snapshot;
+endclass
+
+virtual class ebr_fetch_source;
+  pure virtual function ebr_instruction next();
+  pure virtual function void redirect(int snapshot, longint unsigned pc);
+  pure virtual function void retire(int snapshot);
+endclass
