@@ -3,6 +3,7 @@
 # ==============================================================================
 
 .DEFAULT_GOAL := help
+SHELL         := /bin/bash
 
 # ------------------------------------------------------------------------------
 # Settings
@@ -35,6 +36,7 @@ CHECKERS    := $(ISS_DEFINES) $(sort $(wildcard dv/checkers/*.sv))
 TESTBENCH   := -f dv/tb.f
 
 include tools/flow.mk
+include tools/synth.mk
 -include dv/fetch/programs.mk
 
 # ------------------------------------------------------------------------------
@@ -67,6 +69,7 @@ help:
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make mutants  mutant rows whose unit tests run in CI"
+	@echo "make synth    synthesis and timing of the large build"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -87,7 +90,7 @@ $(ISS_OBJECT): $(ISS_SOURCES)
 	$(CC) -O2 -c $< -o $@
 endif
 
-test: $(ISS_OBJECT) $(PROGRAMS)
+test: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \

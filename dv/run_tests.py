@@ -20,14 +20,18 @@ ERROR_LINE = re.compile(
 
 
 class Line:
-    def __init__(self, build, test, seed, cycles):
+    def __init__(self, build, test, seed, cycles, extra=""):
         self.build = build
         self.test = test
         self.seed = seed
         self.cycles = cycles
+        self.extra = extra
 
     def name(self):
-        return f"{self.build} {self.test} {self.seed}"
+        label = f"{self.build} {self.test} {self.seed}"
+        if self.extra:
+            label += " " + Path(self.extra.split()[0].split("=", 1)[-1]).stem
+        return label
 
 
 def read_list(path):
@@ -37,9 +41,10 @@ def read_list(path):
         if not text:
             continue
         fields = text.split()
-        if len(fields) != 4 or not fields[2].isdigit() or not fields[3].isdigit():
-            sys.exit(f"{path}:{number}: expected <build> <test> <seed> <cycles>")
-        lines.append(Line(*fields))
+        if (len(fields) < 4 or not fields[2].isdigit() or not fields[3].isdigit()
+                or not all(field.startswith("+") for field in fields[4:])):
+            sys.exit(f"{path}:{number}: expected <build> <test> <seed> <cycles> [+plusarg ...]")
+        lines.append(Line(*fields[:4], " ".join(fields[4:])))
     return lines
 
 
@@ -106,7 +111,7 @@ class Simulator:
         if line is not None:
             fields["seed"] = line.seed
             fields["plusargs"] = (f"+test={line.test} +seed={line.seed} "
-                                  f"+cycles={line.cycles} {self.options.plusargs}")
+                                  f"+cycles={line.cycles} {line.extra} {self.options.plusargs}")
         return fields
 
     def prepare(self, build, top):
@@ -124,7 +129,8 @@ class Simulator:
 
     def run_line(self, line):
         top = self.options.top_of(line)
-        log_path = self.folder(line.build, top) / "logs" / f"{line.test}_{line.seed}.log"
+        log_path = (self.folder(line.build, top) / "logs" /
+                    ("_".join(line.name().split()[1:]) + ".log"))
         started = time.monotonic()
         status = run_command(self.run.format(**self.fields(line.build, top, line)), log_path,
                              self.options.timeout)
