@@ -1,0 +1,43 @@
+# ==============================================================================
+# synth.mk : synthesis and timing of the large build
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+SYNTH_TOP       ?= ebr_top
+SYNTH_BUILD     ?= large
+SYNTH_SDC       ?= syn/ebr_top.sdc
+SYNTH_DIR       ?= $(BUILD_DIR)/synth/$(SYNTH_TOP)
+SYNTH_SCRIPT    := tools/synth.tcl
+SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
+
+# Every section that the script must leave behind
+SYNTH_UNITS_ebr_top    := ebr_boq ebr_checkpoint_store ebr_walker ebr_rename_log \
+                          ebr_resolve ebr_frontend_repair
+SYNTH_UNITS_ebr_walker := ebr_walker ebr_rename_log
+SYNTH_UNITS            := $(or $(SYNTH_UNITS_$(SYNTH_TOP)),$(SYNTH_TOP))
+SYNTH_REPORTS          := results cells area summary timing_$(SYNTH_TOP) \
+                          $(addprefix timing_,$(SYNTH_UNITS))
+
+# ------------------------------------------------------------------------------
+# Targets
+# ------------------------------------------------------------------------------
+.PHONY: synth
+
+# The tool's exit code is kept through the pipe, and a missing or empty report
+# fails the target even when the tool ended well.
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	set -o pipefail; \
+	$(SYNTH_COMMAND) $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
+	@for report in $(SYNTH_REPORTS); do \
+	  test -s $(SYNTH_DIR)/$$report.rpt || \
+	    { echo "synth: report $$report.rpt is missing"; exit 1; }; \
+	done
+	@grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log || \
+	  { echo "synth: the layout estimate is missing from the log"; exit 1; }
+	@cat $(SYNTH_DIR)/summary.rpt
