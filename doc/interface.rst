@@ -371,3 +371,187 @@ Capture write and restore read of one checkpoint       only after reallocation; 
 Restore and a group in one cycle                       rename applies the restore first
 Speculative map update and restore at the same edge    the restore wins
 ====================================================== =========================================================
+
+8. Wrong-path events and early recovery
+=======================================
+
+8.1 Event ports
+---------------
+
+``core_ebr_event_i`` has five ports: load-store 0 and 1, TLB, execute and
+fetch. Each carries ``valid``, ``event_class``, ``rob``, ``pc``,
+``folded_history``, ``address`` and ``tlb_misses``. Events are taken every
+cycle with no backpressure. Fetch reports an event once its instruction has
+a ROB index. Like results, an event for a squashed instruction may come in
+the kill cycle and the next one, and never later. The table lists the event
+classes and the condition under which each is accepted.
+
+=== ============================ ==========================================================
+Id  Class                        Accepted when
+=== ============================ ==========================================================
+0   null-page access             ``address`` is below the null-page limit
+1   store to a read-only page    always
+2   access outside mapped range  always
+3   several TLB misses           ``tlb_misses`` is at least the TLB threshold
+4   mispredict under mispredict  raised inside the block only, never taken from a port
+5   return-stack underflow       always
+6   misaligned fetch target      always
+7   divide by zero               always
+=== ============================ ==========================================================
+
+An event is also accepted only when its class is enabled in the class
+enable mask. A wrong-path event never causes a trap. The instruction that
+raised it keeps its exception in the ROB and traps only if it reaches
+commit. Early recovery never changes architectural state.
+
+8.2 Mispredict under mispredict
+-------------------------------
+
+A counter rises by one for each normal recovery (``kill.early`` low) whose
+branch has an older unresolved branch, with the oldest unresolved branch
+taken at the start of the R2 cycle. When the oldest unresolved branch
+changes, the counter clears first. When the counter reaches the threshold,
+an event of class 4 is raised with the ROB index, PC and folded history of
+the mispredicted branch that reached it, and the counter clears. This event
+enters E1 in the cycle after the kill (cycle *t+3* of that branch's result)
+beside the port events.
+
+8.3 Pipeline
+------------
+
+The table follows an event presented in cycle *e*.
+
+====== ===== ===================================================================================
+Cycle  Stage Work
+====== ===== ===================================================================================
+e      E1    class and filter checks, squash check, oldest accepted event, false-alarm check,
+             table index formed and both tables read
+e+1    E2    entry check, target ROB index, log entry and branch record of the target,
+             new path formed, record taken
+e+2    R2    target checked again, joins the oldest select
+e+3    K     kill (``early`` set) and redirect leave the block
+====== ===== ===================================================================================
+
+In E1 an event is dropped when a recovery decided in R2 in cycles *e-2*, *e-1*
+or *e* has a branch older than the event's instruction, or when a flush
+comes in cycle *e*. Of the events left, the oldest by ROB index is taken and
+the others are dropped and counted. The event is a false alarm when no
+unresolved branch (unresolved or marked) older than its instruction is live
+at the start of cycle *e*. A false alarm is counted and nothing else
+happens.
+
+The table index is ``pc[10:1] XOR folded_history`` (10 bits) for the
+distance table. The indirect-target table uses the low 8 bits of the same
+index. The formal build uses the low bits of both at its smaller sizes.
+
+In E2 a prediction is made when early recovery is enabled, the distance
+entry is valid and its confidence is at least 2. The target ROB index is the
+event's ROB index minus the distance. No recovery is made when any of these
+holds:
+
+* the target lies outside the live window (older than the ROB head, or not
+  older than the event's instruction),
+* the target's log entry is not a branch,
+* the target branch is resolved or marked,
+* the target is a jump or a call,
+* the target is an indirect branch or a return and the indirect-target
+  entry is not valid,
+* a recovery decided in R2 in cycle *e+1* squashes the event's instruction,
+  or a flush comes in *e+1*.
+
+A conditional target gets the other direction. Its target stays the decoded
+taken target, so the new redirect goes to the taken target or to the
+fall-through. An indirect target or return gets the taken direction and the
+target held in the indirect-target table.
+
+In R2 the candidate is dropped when its branch is no longer live or not
+unresolved, when a result for its tag is presented in the same cycle (the
+resolution wins), when a flush comes, or when a port mispredict of the same
+cycle that is kept in R2 is older than the event's instruction (the evidence
+is squashed). Otherwise it joins the oldest select with its branch's tag.
+When it wins, the recovery proceeds as in section 4.2, except that the
+branch is marked instead of resolved, its current direction and target
+become the new path, the record number is stored with it and ``kill.early``
+is set. The redirect carries the new path.
+
+A marked branch resolves like any other. Its result is checked against the
+new path. A match confirms the early recovery. A mismatch is an ordinary
+mispredict and causes the second recovery, which is acted on even while the
+early recovery's restore is still running (section 4.1).
+
+8.4 Event records and training
+------------------------------
+
+Eight event records (two in the formal build) hold what training needs: the
+table index, the event's ROB index and the distance entry read in E1. A
+record is taken in E2 for every event that is not a false alarm. With no
+record free, the prediction is still made, the training is lost and
+"records unavailable" is counted.
+
+A record is trained at the first outcome below:
+
+* A recovery at another, older branch B (normal or early, from another
+  record) squashes the event's instruction. The distance from B to the
+  event is written. When the entry was valid and held the same distance the
+  confidence rises by one (saturating at 3). When it held another distance,
+  the confidence falls by one, and at 0 the distance is replaced. An invalid
+  entry is written with the distance and confidence 1. A normal recovery at
+  an indirect branch or return also writes its actual target into the
+  indirect-target table and sets that entry valid.
+* The record caused the early recovery that squashed its own event. It is
+  not trained by that squash and waits for its marked branch. The confidence
+  rises when the branch resolves on the new path and falls when it does not
+  (an indirect branch or return then writes its actual target). The record
+  is freed untrained if the marked branch is squashed.
+* The event's instruction commits (it is older than the ROB head). The
+  confidence falls by one.
+
+A flush frees every record untrained. Training writes go through the same
+single port as the lookups. A lookup has priority and a training write waits
+in its record, except that with no record free the oldest waiting write
+(by event age) goes first and the lookup of that cycle is lost. The write
+uses the entry that the record read at its lookup, so the last write to an
+entry wins.
+
+9. Register map
+===============
+
+Registers are 64 bits wide at 8-byte aligned addresses on a 12-bit byte
+address. ``ebr_csr_ready_o`` is high in every cycle after reset, so one
+request is accepted per cycle. A read returns its data in the cycle after
+the request (``ebr_csr_response_o.valid``). A write takes effect at the end
+of its cycle, so an event in the same cycle sees the old value. Addresses
+not in the map read 0 and ignore writes. The table lists the registers.
+
+======= ==================== ====== ======================================================
+Address Name                 Access Contents
+======= ==================== ====== ======================================================
+0x000   ``CONTROL``          RW     bit 0 early recovery enable, bits 15:8 class enable mask
+0x008   ``NULL_PAGE_LIMIT``  RW     null-page limit (64 bits)
+0x010   ``THRESHOLDS``       RW     bits 3:0 mispredict-under-mispredict threshold,
+                                    bits 11:8 TLB threshold
+0x100   ``MISPREDICTS``      RW     normal recoveries acted on
+0x108   ``RESTORES``         RW     restores straight from a checkpoint (no replay)
+0x110   ``WALKS``            RW     restores that replayed the log
+0x118   ``EARLY``            RW     early recoveries
+0x120   ``EARLY_CONFIRMED``  RW     marked branches resolved on the new path
+0x128   ``EARLY_UNDONE``     RW     marked branches that caused a second recovery
+0x130   ``FALSE_ALARMS``     RW     false alarms
+0x138   ``EVENTS_DROPPED``   RW     events dropped by the one-per-cycle pick
+0x140   ``NO_RECORD``        RW     events that found no free record
+======= ==================== ====== ======================================================
+
+The table lists the reset values. Bits not named read 0.
+
+==================== ====================
+Register             Reset value
+==================== ====================
+``CONTROL``          0x0000_0000_0000_FF01
+``NULL_PAGE_LIMIT``  0x0000_0000_0000_1000
+``THRESHOLDS``       0x0000_0000_0000_0403
+counters             0
+==================== ====================
+
+A counter counts up by the events of each cycle and wraps at 2^64. A write
+to a counter loads the written value. A write and a count in the same cycle
+load the written value.

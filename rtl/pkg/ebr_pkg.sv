@@ -246,6 +246,77 @@ package ebr_pkg;
   } recovery_t;
 
   // --------------------------------------------------------------------------
+  // Early recovery
+  // --------------------------------------------------------------------------
+  localparam int unsigned DISTANCE_INDEX_W = $clog2(DISTANCE_ENTRIES);
+  localparam int unsigned TARGET_INDEX_W   = $clog2(TARGET_ENTRIES);
+  localparam int unsigned DISTANCE_W       = ROB_INDEX_W;
+  localparam int unsigned CONFIDENCE_W     = 2;
+  localparam int unsigned THRESHOLD_W      = 4;
+  localparam int unsigned EVENT_CLASSES    = 8;
+  localparam int unsigned EVENT_SOURCES    = EVENT_PORTS + 1;
+  localparam int unsigned EVENT_COUNT_W    = $clog2(EVENT_SOURCES + 1);
+
+  typedef struct packed {
+    logic                    early_enable;
+    logic [EVENT_CLASSES-1:0] class_enable;
+    logic [ADDRESS_W-1:0]    null_page_limit;
+    logic [THRESHOLD_W-1:0]  nested_threshold;
+    logic [TLB_MISS_W-1:0]   tlb_threshold;
+  } collector_config_t;
+
+  typedef struct packed {
+    logic                        valid;
+    event_class_e                event_class;
+    rob_t                        rob;
+    pc_t                         pc;
+    logic [FOLDED_HISTORY_W-1:0] folded_history;
+  } accepted_event_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [DISTANCE_W-1:0]     distance;
+    logic [CONFIDENCE_W-1:0]   confidence;
+  } distance_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    rob_t rob;
+  } branch_position_t;
+
+  typedef struct packed {
+    logic                valid;
+    tag_t                tag;
+    rob_t                event_rob;
+    logic                record_valid;
+    logic [RECORD_W-1:0] record;
+    logic                taken;
+    pc_t                 target;
+  } early_candidate_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [RECORD_W-1:0] record;
+    tag_t                tag;
+    logic                correct;
+    branch_kind_e        kind;
+    pc_t                 target;
+  } marked_resolution_t;
+
+  typedef struct packed {
+    logic                     mispredict;
+    logic                     restore_checkpoint;
+    logic                     walk;
+    logic                     early_recovery;
+    logic                     early_confirmed;
+    logic                     early_undone;
+    logic                     false_alarm;
+    logic [EVENT_COUNT_W-1:0] events_dropped;
+    logic                     record_unavailable;
+  } statistics_t;
+
+  // --------------------------------------------------------------------------
   // Wrap-safe ordering and modulo steps
   // --------------------------------------------------------------------------
   function automatic logic tag_older(input tag_t a, input tag_t b);
