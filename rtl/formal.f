@@ -9,4 +9,5 @@ rtl/walker/ebr_rename_log.sv
 rtl/walker/ebr_walker.sv
 rtl/resolve/ebr_resolve.sv
 rtl/frontend/ebr_frontend_repair.sv
+rtl/csr/ebr_csr.sv
 rtl/top/ebr_top.sv
