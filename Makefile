@@ -37,6 +37,7 @@ TESTBENCH   := -f dv/tb.f
 
 include tools/flow.mk
 include tools/synth.mk
+include sw/regs.mk
 -include dv/fetch/programs.mk
 
 # ------------------------------------------------------------------------------
@@ -90,7 +91,7 @@ $(ISS_OBJECT): $(ISS_SOURCES)
 	$(CC) -O2 -c $< -o $@
 endif
 
-test: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
+test: regs-check $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \

@@ -554,4 +554,5 @@ counters             0
 
 A counter counts up by the events of each cycle and wraps at 2^64. A write
 to a counter loads the written value. A write and a count in the same cycle
-load the written value.
+load the written value. A read returns the value held at the start of its
+cycle, so the counts of that cycle are not included.

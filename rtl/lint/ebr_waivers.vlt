@@ -10,6 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used*"
 // The sizes package also serves units and testbench code not in every build
 lint_off -rule UNUSEDPARAM -file "*rtl/config/*"
 
+// Shared widths are declared once for every unit, not all of which use each
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ebr_pkg.sv"
+
 // Event collector and register block are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*core_ebr_event_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*csr_ebr_request_i*"
