@@ -414,7 +414,10 @@ changes, the counter clears first. When the counter reaches the threshold,
 an event of class 4 is raised with the ROB index, PC and folded history of
 the mispredicted branch that reached it, and the counter clears. This event
 enters E1 in the cycle after the kill (cycle *t+3* of that branch's result)
-beside the port events.
+beside the port events. The threshold is reached when the count is at least
+the threshold, so a threshold of 0 acts as 1. The class enable mask applies
+to this event too, and the counter keeps counting while class 4 is masked. A
+recovery decided in a flush cycle is not counted.
 
 8.3 Pipeline
 ------------
@@ -435,7 +438,10 @@ e+3    K     kill (``early`` set) and redirect leave the block
 In E1 an event is dropped when a recovery decided in R2 in cycles *e-2*, *e-1*
 or *e* has a branch older than the event's instruction, or when a flush
 comes in cycle *e*. Of the events left, the oldest by ROB index is taken and
-the others are dropped and counted. The event is a false alarm when no
+the others are dropped and counted. Of two events with one ROB index, the one
+on the lower port wins, and the internal event of class 4 comes last. An
+event presented in the cycle after a flush finds no live branch and is
+counted as a false alarm. The event is a false alarm when no
 unresolved branch (unresolved or marked) older than its instruction is live
 at the start of cycle *e*. A false alarm is counted and nothing else
 happens.
