@@ -17,6 +17,7 @@ module ebr_checkpoint_store_checker
   input logic [CHECKPOINT_W-1:0] read_address_r2,
   input logic                    write_enable,
   input logic [CHECKPOINT_W-1:0] write_address,
+  input recovery_t               resolve_recovery_r2,
   input logic                    checkpoint_walker_hit_k
 );
 
@@ -51,9 +52,18 @@ module ebr_checkpoint_store_checker
   // ==========================================================================
   // Checkpoint RAM
   // ==========================================================================
-  no_read_during_write: assert property (
-    !(read_enable_r2 && write_enable && (read_address_r2 == write_address))
-  ) else $error("checkpoint RAM read and written at one address");
+  // The RAM returns no defined data for a read that meets the write
+  meeting_never_hits: assert property (
+    read_enable_r2 && write_enable && (read_address_r2 == write_address)
+    |=> !checkpoint_walker_hit_k
+  ) else $error("restore hit on a checkpoint read while it was written");
+
+  // The read starts before the winner is known and must still be the winner's
+  read_is_winner: assert property (
+    resolve_recovery_r2.valid && resolve_recovery_r2.covering.valid
+    |-> read_enable_r2 && (read_address_r2 == resolve_recovery_r2.covering.id)
+  ) else $error("checkpoint read at %0d, winner covered by %0d",
+                $sampled(read_address_r2), $sampled(resolve_recovery_r2.covering.id));
 
   capture_after_allocation: assert property (write_enable |-> $past(allocate_a))
     else $error("capture without an allocation in the previous cycle");
@@ -72,8 +82,9 @@ bind ebr_checkpoint_store ebr_checkpoint_store_checker u_checkpoint_store_checke
   .allocate_mask_a        (allocate_mask_a),
   .checkpoint_valid_q     (checkpoint_valid_q),
   .read_enable_r2         (restore_read_r2),
-  .read_address_r2        (recovery_covering_r2.id),
+  .read_address_r2        (restore_address_r2),
   .write_enable           (capture_valid_q),
   .write_address          (capture_id_q),
+  .resolve_recovery_r2    (resolve_recovery_r2),
   .checkpoint_walker_hit_k(checkpoint_walker_hit_k)
 );

@@ -19,7 +19,10 @@ module ebr_resolve_checker
   input logic                          walker_block_q,
   input logic                          rob_flush,
   input recovery_t                     resolve_recovery_r2,
-  input kill_t                         resolve_kill_q
+  input kill_t                         resolve_kill_q,
+  input logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  input logic                          resolve_checkpoint_read_r2,
+  input cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2
 );
 
   // ==========================================================================
@@ -226,6 +229,24 @@ module ebr_resolve_checker
                     && (resolve_recovery_r2.covering == model_covering_q[model_best])
   );
 
+  a_winner_onehot : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery |-> resolve_winner_onehot_r2 == (PORTS'(1) << model_best)
+  ) else $error("winner ports %b, oldest on port %0d",
+                $sampled(resolve_winner_onehot_r2), $sampled(model_best));
+
+  a_read_with_recovery : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery |-> resolve_checkpoint_read_r2
+  );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_covering
+    a_candidate_covering : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      model_valid_q[port] |-> resolve_checkpoint_covering_r2[port] == model_covering_q[port]
+    );
+  end
+
   // ==========================================================================
   // Squash mask
   // ==========================================================================
@@ -271,18 +292,21 @@ module ebr_resolve_checker
 endmodule : ebr_resolve_checker
 
 bind ebr_resolve ebr_resolve_checker u_resolve_checker (
-  .clk_i                    (clk_i),
-  .rst_ni                   (rst_ni),
-  .execute_resolve_result_r1(execute_resolve_result_r1),
-  .resolve_boq_tag_r1       (resolve_boq_tag_r1),
-  .boq_resolve_record_r1    (boq_resolve_record_r1),
-  .boq_resolve_state_r1     (boq_resolve_state_r1),
-  .resolve_boq_resolved_r1  (resolve_boq_resolved_r1),
-  .boq_live_q               (boq_live_q),
-  .boq_head_q               (boq_head_q),
-  .resolve_boq_winner_r2    (resolve_boq_winner_r2),
-  .walker_block_q           (walker_block_q),
-  .rob_flush                (rob_flush),
-  .resolve_recovery_r2      (resolve_recovery_r2),
-  .resolve_kill_q           (resolve_kill_q)
+  .clk_i                         (clk_i),
+  .rst_ni                        (rst_ni),
+  .execute_resolve_result_r1     (execute_resolve_result_r1),
+  .resolve_boq_tag_r1            (resolve_boq_tag_r1),
+  .boq_resolve_record_r1         (boq_resolve_record_r1),
+  .boq_resolve_state_r1          (boq_resolve_state_r1),
+  .resolve_boq_resolved_r1       (resolve_boq_resolved_r1),
+  .boq_live_q                    (boq_live_q),
+  .boq_head_q                    (boq_head_q),
+  .resolve_boq_winner_r2         (resolve_boq_winner_r2),
+  .walker_block_q                (walker_block_q),
+  .rob_flush                     (rob_flush),
+  .resolve_recovery_r2           (resolve_recovery_r2),
+  .resolve_kill_q                (resolve_kill_q),
+  .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+  .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
+  .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2)
 );

@@ -17,6 +17,9 @@ module ebr_checkpoint_store
 
   // Recovery and restore
   input  recovery_t             resolve_recovery_r2,
+  input  logic      [PORTS-1:0] resolve_winner_onehot_r2,
+  input  logic                  resolve_checkpoint_read_r2,
+  input  cover_t    [PORTS-1:0] resolve_checkpoint_covering_r2,
   input  logic                  rob_flush,
   input  restore_t              walker_restore_q,
   output logic                  checkpoint_walker_hit_k,
@@ -371,29 +374,21 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Restore read (R2)
   // ==========================================================================
-  cover_t                          recovery_covering_r2;
-  logic [2**CHECKPOINT_W-1:0]      valid_padded;
-  tag_t [2**CHECKPOINT_W-1:0]      owner_padded;
-  logic                            restore_read_r2;
-  logic                            restore_hit_r2;
-  logic                            unused_recovery;
-
-  assign recovery_covering_r2 = resolve_recovery_r2.covering;
+  logic [2**CHECKPOINT_W-1:0] valid_padded;
+  tag_t [2**CHECKPOINT_W-1:0] owner_padded;
+  logic [PORTS-1:0]           candidate_hit_r2;
+  logic                       restore_read_r2;
+  logic [CHECKPOINT_W-1:0]    restore_address_r2;
+  logic                       restore_hit_r2;
+  logic                       unused_recovery;
 
   // Fields used by other units only
-  assign unused_recovery = ^{recovery_covering_r2.replay,
-                             resolve_recovery_r2.tag,
+  assign unused_recovery = ^{resolve_recovery_r2.tag,
                              resolve_recovery_r2.rob,
                              resolve_recovery_r2.squash_mask,
                              resolve_recovery_r2.taken,
                              resolve_recovery_r2.target,
                              walker_restore_q.freelist_head};
-
-  // Skip the read when it meets the capture write. The captured checkpoint
-  // was allocated after the winner renamed, so its owner cannot match and
-  // the data would be unused.
-  assign restore_read_r2 = resolve_recovery_r2.valid & recovery_covering_r2.valid &
-                           ~(capture_valid_q & (capture_id_q == recovery_covering_r2.id));
 
   // Ids past the last checkpoint read as not valid
   assign valid_padded = (2**CHECKPOINT_W)'(checkpoint_valid_q);
@@ -405,15 +400,40 @@ module ebr_checkpoint_store
     end
   end
 
-  assign restore_hit_r2 = resolve_recovery_r2.valid & ~rob_flush & recovery_covering_r2.valid &
-                          valid_padded[recovery_covering_r2.id] &
-                          (owner_padded[recovery_covering_r2.id] == recovery_covering_r2.owner);
+  // Hit check per candidate, alongside the oldest select. A covering id that
+  // meets the capture write never hits: that checkpoint was allocated after
+  // every candidate renamed, and the RAM returns no defined data for it.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      candidate_hit_r2[port] =
+        resolve_checkpoint_covering_r2[port].valid &
+        valid_padded[resolve_checkpoint_covering_r2[port].id] &
+        (owner_padded[resolve_checkpoint_covering_r2[port].id]
+         == resolve_checkpoint_covering_r2[port].owner) &
+        ~(capture_valid_q & (capture_id_q == resolve_checkpoint_covering_r2[port].id));
+    end
+  end
+
+  assign restore_hit_r2 = resolve_recovery_r2.valid & ~rob_flush &
+                          ((candidate_hit_r2 & resolve_winner_onehot_r2) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checkpoint_walker_hit_k <= 1'b0;
     end else begin
       checkpoint_walker_hit_k <= restore_hit_r2;
+    end
+  end
+
+  // The read starts before the winner is known and is never held back for
+  // the capture write, to keep the select off the read enable.
+  assign restore_read_r2 = resolve_checkpoint_read_r2;
+
+  always_comb begin
+    restore_address_r2 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      restore_address_r2 |= resolve_checkpoint_covering_r2[port].id &
+                            {CHECKPOINT_W{resolve_winner_onehot_r2[port]}};
     end
   end
 
@@ -427,7 +447,7 @@ module ebr_checkpoint_store
   ) u_checkpoint_ram (
     .clk_i          (clk_i),
     .read_enable_i  (restore_read_r2),
-    .read_address_i (recovery_covering_r2.id),
+    .read_address_i (restore_address_r2),
     .read_data_o    (checkpoint_walker_data_k),
     .write_enable_i (capture_valid_q),
     .write_address_i(capture_id_q),

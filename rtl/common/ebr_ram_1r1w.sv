@@ -4,8 +4,7 @@
 
 // Read data appears in the cycle after a read enable and is undefined in
 // every other cycle. A read of the address written in the same cycle returns
-// undefined data, so callers must never read and write one address in one
-// cycle.
+// undefined data, which the caller must discard.
 
 module ebr_ram_1r1w #(
   parameter  int unsigned DEPTH     = 32,

@@ -6,40 +6,58 @@ module ebr_frontend_repair
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic           clk_i,
-  input  logic           rst_ni,
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
 
   // Recovery from the arbiter
-  input  recovery_t      resolve_recovery_r2,
-  input  branch_record_t boq_resolve_record_r2,
+  input  recovery_t              resolve_recovery_r2,
+  input  logic       [PORTS-1:0] resolve_winner_onehot_r2,
+  input  pc_t        [PORTS-1:0] resolve_frontend_pc_r2,
+  input  logic       [PORTS-1:0] resolve_frontend_compressed_r2,
+  input  branch_record_t         boq_resolve_record_r2,
 
   // Fetch redirect
-  output redirect_t      frontend_redirect_q
+  output redirect_t              frontend_redirect_q
 );
 
   // ==========================================================================
-  // Next PC
+  // Next PC per candidate
   // ==========================================================================
   localparam int unsigned UPPER_PC_W = PC_W - 2;
 
-  logic [UPPER_PC_W-1:0] upper_next_r2;
-  pc_t                   fall_through_r2;
-  pc_t                   redirect_pc_r2;
+  pc_t [PORTS-1:0] fall_through_r2;
+  pc_t             winner_fall_through_r2;
+  pc_t             redirect_pc_r2;
 
-  // One incrementer from bit 2 up serves both instruction lengths, which keeps
-  // the carry chain short behind the record read.
+  // Each candidate's fall-through is added from its own registered PC while
+  // the oldest select runs, and the winner's is picked afterwards. One
+  // incrementer from bit 2 up serves both instruction lengths.
   always_comb begin
-    upper_next_r2 = boq_resolve_record_r2.pc[PC_W-1:2] + UPPER_PC_W'(1);
+    for (int port = 0; port < PORTS; port++) begin
+      logic [UPPER_PC_W-1:0] upper_next;
+      pc_t                   pc;
 
-    if (!boq_resolve_record_r2.compressed) begin
-      fall_through_r2 = {upper_next_r2, boq_resolve_record_r2.pc[1:0]};
-    end else if (!boq_resolve_record_r2.pc[1]) begin
-      fall_through_r2 = {boq_resolve_record_r2.pc[PC_W-1:2], 1'b1, boq_resolve_record_r2.pc[0]};
-    end else begin
-      fall_through_r2 = {upper_next_r2, 1'b0, boq_resolve_record_r2.pc[0]};
+      pc         = resolve_frontend_pc_r2[port];
+      upper_next = pc[PC_W-1:2] + UPPER_PC_W'(1);
+
+      if (!resolve_frontend_compressed_r2[port]) begin
+        fall_through_r2[port] = {upper_next, pc[1:0]};
+      end else if (!pc[1]) begin
+        fall_through_r2[port] = {pc[PC_W-1:2], 1'b1, pc[0]};
+      end else begin
+        fall_through_r2[port] = {upper_next, 1'b0, pc[0]};
+      end
+    end
+  end
+
+  always_comb begin
+    winner_fall_through_r2 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      winner_fall_through_r2 |= fall_through_r2[port] & {PC_W{resolve_winner_onehot_r2[port]}};
     end
 
-    redirect_pc_r2 = resolve_recovery_r2.taken ? resolve_recovery_r2.target : fall_through_r2;
+    redirect_pc_r2 = resolve_recovery_r2.taken ? resolve_recovery_r2.target
+                                               : winner_fall_through_r2;
   end
 
   // ==========================================================================

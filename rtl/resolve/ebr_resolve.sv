@@ -27,21 +27,27 @@ module ebr_resolve
 
   // Recovery and kill
   output recovery_t                     resolve_recovery_r2,
-  output kill_t                         resolve_kill_q
+  output kill_t                         resolve_kill_q,
+
+  // Candidates for the early restore read and redirect
+  output logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  output logic                          resolve_checkpoint_read_r2,
+  output cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
+  output pc_t            [PORTS-1:0]    resolve_frontend_pc_r2,
+  output logic           [PORTS-1:0]    resolve_frontend_compressed_r2
 );
 
   // ==========================================================================
-  // Types and sizes
+  // Types
   // ==========================================================================
-  localparam int unsigned LEAVES = 1 << PORT_W;
-  localparam int unsigned NODES  = 2 * LEAVES;
-
   typedef struct packed {
     tag_t   tag;
     rob_t   rob;
     cover_t covering;
     logic   taken;
     pc_t    target;
+    pc_t    pc;
+    logic   compressed;
   } candidate_t;
 
   // ==========================================================================
@@ -95,11 +101,13 @@ module ebr_resolve
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < PORTS; port++) begin
       if (candidate_load_r1[port]) begin
-        candidate_q[port].tag    <= execute_resolve_result_r1[port].tag;
-        candidate_q[port].rob      <= boq_resolve_record_r1[port].rob;
-        candidate_q[port].covering <= boq_resolve_record_r1[port].covering;
-        candidate_q[port].taken  <= execute_resolve_result_r1[port].taken;
-        candidate_q[port].target <= execute_resolve_result_r1[port].target;
+        candidate_q[port].tag        <= execute_resolve_result_r1[port].tag;
+        candidate_q[port].rob        <= boq_resolve_record_r1[port].rob;
+        candidate_q[port].covering   <= boq_resolve_record_r1[port].covering;
+        candidate_q[port].taken      <= execute_resolve_result_r1[port].taken;
+        candidate_q[port].target     <= execute_resolve_result_r1[port].target;
+        candidate_q[port].pc         <= boq_resolve_record_r1[port].pc;
+        candidate_q[port].compressed <= boq_resolve_record_r1[port].compressed;
       end
     end
   end
@@ -126,45 +134,57 @@ module ebr_resolve
   // ==========================================================================
   // R2: oldest select
   // ==========================================================================
-  logic [NODES-1:1]             node_valid;
-  tag_t [NODES-1:1]             node_tag;
-  logic [NODES-1:1][PORT_W-1:0] node_port;
-  logic                         take_right;
+  // Every pair of candidates is compared straight from the registers, in
+  // parallel with the live check, so the one-hot winner is two gates behind
+  // eligibility. Of two equal tags the lower port wins.
+  logic [PORTS-1:0][PORTS-1:0] beats_r2;
+  logic [PORTS-1:0]            winner_onehot_r2;
 
   always_comb begin
-    node_valid = '0;
-    node_tag   = '0;
-    node_port  = '0;
-    take_right = 1'b0;
-
-    for (int leaf = 0; leaf < PORTS; leaf++) begin
-      node_valid[LEAVES+leaf] = eligible_r2[leaf];
-      node_tag[LEAVES+leaf]   = candidate_q[leaf].tag;
-      node_port[LEAVES+leaf]  = PORT_W'(leaf);
-    end
-
-    for (int node = LEAVES - 1; node >= 1; node--) begin
-      take_right = node_valid[2*node+1]
-                 & (~node_valid[2*node] | tag_older(node_tag[2*node+1], node_tag[2*node]));
-      node_valid[node] = node_valid[2*node] | node_valid[2*node+1];
-      node_tag[node]   = take_right ? node_tag[2*node+1] : node_tag[2*node];
-      node_port[node]  = take_right ? node_port[2*node+1] : node_port[2*node];
+    for (int port = 0; port < PORTS; port++) begin
+      for (int other = 0; other < PORTS; other++) begin
+        if (other < port) begin
+          beats_r2[port][other] = tag_older(candidate_q[port].tag, candidate_q[other].tag);
+        end else if (other > port) begin
+          beats_r2[port][other] = ~tag_older(candidate_q[other].tag, candidate_q[port].tag);
+        end else begin
+          beats_r2[port][other] = 1'b1;
+        end
+      end
     end
   end
 
-  logic              winner_valid_r2;
-  tag_t              winner_tag_r2;
-  logic [PORT_W-1:0] winner_port_r2;
-  rob_t              winner_rob_r2;
-  logic              winner_taken_r2;
-  pc_t               winner_target_r2;
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      winner_onehot_r2[port] = eligible_r2[port];
+      for (int other = 0; other < PORTS; other++) begin
+        winner_onehot_r2[port] &= ~eligible_r2[other] | beats_r2[port][other];
+      end
+    end
+  end
 
-  assign winner_valid_r2       = node_valid[1];
-  assign winner_tag_r2         = node_tag[1];
-  assign winner_port_r2        = node_port[1];
-  assign winner_rob_r2         = candidate_q[winner_port_r2].rob;
-  assign winner_taken_r2       = candidate_q[winner_port_r2].taken;
-  assign winner_target_r2      = candidate_q[winner_port_r2].target;
+  // ==========================================================================
+  // R2: winner payload
+  // ==========================================================================
+  candidate_t winner_r2;
+  logic       winner_valid_r2;
+  tag_t       winner_tag_r2;
+  rob_t       winner_rob_r2;
+  logic       winner_taken_r2;
+  pc_t        winner_target_r2;
+
+  always_comb begin
+    winner_r2 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      winner_r2 |= candidate_q[port] & {$bits(candidate_t){winner_onehot_r2[port]}};
+    end
+  end
+
+  assign winner_valid_r2       = |eligible_r2;
+  assign winner_tag_r2         = winner_r2.tag;
+  assign winner_rob_r2         = winner_r2.rob;
+  assign winner_taken_r2       = winner_r2.taken;
+  assign winner_target_r2      = winner_r2.target;
   assign resolve_boq_winner_r2 = winner_tag_r2;
 
   // ==========================================================================
@@ -196,10 +216,27 @@ module ebr_resolve
     resolve_recovery_r2.valid       = winner_valid_r2 & ~rob_flush;
     resolve_recovery_r2.tag         = winner_tag_r2;
     resolve_recovery_r2.rob         = winner_rob_r2;
-    resolve_recovery_r2.covering    = candidate_q[winner_port_r2].covering;
+    resolve_recovery_r2.covering    = winner_r2.covering;
     resolve_recovery_r2.squash_mask = squash_mask_r2;
     resolve_recovery_r2.taken       = winner_taken_r2;
     resolve_recovery_r2.target      = winner_target_r2;
+  end
+
+  // ==========================================================================
+  // R2: candidates for other units
+  // ==========================================================================
+  // The checkpoint RAM is read for every cycle with a candidate, before the
+  // winner is known, and the address is picked by the one-hot winner. The
+  // redirect adds each candidate's instruction length alongside the select.
+  assign resolve_winner_onehot_r2   = winner_onehot_r2;
+  assign resolve_checkpoint_read_r2 = |candidate_valid_q;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      resolve_checkpoint_covering_r2[port] = candidate_q[port].covering;
+      resolve_frontend_pc_r2[port]         = candidate_q[port].pc;
+      resolve_frontend_compressed_r2[port] = candidate_q[port].compressed;
+    end
   end
 
   // ==========================================================================

@@ -65,6 +65,11 @@ module ebr_top
   branch_record_t                 boq_resolve_record_r2;
   recovery_t                      resolve_recovery_r2;
   kill_t                          resolve_kill_q;
+  logic           [PORTS-1:0]     resolve_winner_onehot_r2;
+  logic                           resolve_checkpoint_read_r2;
+  cover_t         [PORTS-1:0]     resolve_checkpoint_covering_r2;
+  pc_t            [PORTS-1:0]     resolve_frontend_pc_r2;
+  logic           [PORTS-1:0]     resolve_frontend_compressed_r2;
 
   logic                           checkpoint_walker_hit_k;
   checkpoint_t                    checkpoint_walker_data_k;
@@ -117,17 +122,20 @@ module ebr_top
   // Checkpoint store
   // ==========================================================================
   ebr_checkpoint_store u_checkpoint_store (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_sync_n),
-    .rename_checkpoint_group_a(rename_group_a),
-    .boq_slot_tag_a           (boq_slot_tag_a),
-    .checkpoint_boq_cover_a   (checkpoint_boq_cover_a),
-    .boq_live_q               (boq_live_q),
-    .resolve_recovery_r2      (resolve_recovery_r2),
-    .rob_flush                (rob_flush),
-    .walker_restore_q         (walker_restore_q),
-    .checkpoint_walker_hit_k  (checkpoint_walker_hit_k),
-    .checkpoint_walker_data_k (checkpoint_walker_data_k)
+    .clk_i                         (clk_i),
+    .rst_ni                        (rst_sync_n),
+    .rename_checkpoint_group_a     (rename_group_a),
+    .boq_slot_tag_a                (boq_slot_tag_a),
+    .checkpoint_boq_cover_a        (checkpoint_boq_cover_a),
+    .boq_live_q                    (boq_live_q),
+    .resolve_recovery_r2           (resolve_recovery_r2),
+    .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+    .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
+    .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+    .rob_flush                     (rob_flush),
+    .walker_restore_q              (walker_restore_q),
+    .checkpoint_walker_hit_k       (checkpoint_walker_hit_k),
+    .checkpoint_walker_data_k      (checkpoint_walker_data_k)
   );
 
   // ==========================================================================
@@ -152,31 +160,39 @@ module ebr_top
   // Resolution arbiter
   // ==========================================================================
   ebr_resolve u_resolve (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_sync_n),
-    .execute_resolve_result_r1(execute_ebr_result_i),
-    .resolve_boq_tag_r1       (resolve_boq_tag_r1),
-    .boq_resolve_record_r1    (boq_resolve_record_r1),
-    .boq_resolve_state_r1     (boq_resolve_state_r1),
-    .resolve_boq_resolved_r1  (resolve_boq_resolved_r1),
-    .boq_live_q               (boq_live_q),
-    .boq_head_q               (boq_head_q),
-    .resolve_boq_winner_r2    (resolve_boq_winner_r2),
-    .walker_block_q           (walker_block_q),
-    .rob_flush                (rob_flush),
-    .resolve_recovery_r2      (resolve_recovery_r2),
-    .resolve_kill_q           (resolve_kill_q)
+    .clk_i                         (clk_i),
+    .rst_ni                        (rst_sync_n),
+    .execute_resolve_result_r1     (execute_ebr_result_i),
+    .resolve_boq_tag_r1            (resolve_boq_tag_r1),
+    .boq_resolve_record_r1         (boq_resolve_record_r1),
+    .boq_resolve_state_r1          (boq_resolve_state_r1),
+    .resolve_boq_resolved_r1       (resolve_boq_resolved_r1),
+    .boq_live_q                    (boq_live_q),
+    .boq_head_q                    (boq_head_q),
+    .resolve_boq_winner_r2         (resolve_boq_winner_r2),
+    .walker_block_q                (walker_block_q),
+    .rob_flush                     (rob_flush),
+    .resolve_recovery_r2           (resolve_recovery_r2),
+    .resolve_kill_q                (resolve_kill_q),
+    .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+    .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
+    .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+    .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
+    .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2)
   );
 
   // ==========================================================================
   // Front-end repair
   // ==========================================================================
   ebr_frontend_repair u_frontend_repair (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_sync_n),
-    .resolve_recovery_r2  (resolve_recovery_r2),
-    .boq_resolve_record_r2(boq_resolve_record_r2),
-    .frontend_redirect_q  (frontend_redirect_q)
+    .clk_i                         (clk_i),
+    .rst_ni                        (rst_sync_n),
+    .resolve_recovery_r2           (resolve_recovery_r2),
+    .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+    .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
+    .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2),
+    .boq_resolve_record_r2         (boq_resolve_record_r2),
+    .frontend_redirect_q           (frontend_redirect_q)
   );
 
   // ==========================================================================
