@@ -240,9 +240,11 @@ package ebr_pkg;
     tag_t      tag;
     rob_t      rob;
     cover_t    covering;
-    tag_mask_t squash_mask;
-    logic      taken;
-    pc_t       target;
+    tag_mask_t           squash_mask;
+    logic                taken;
+    pc_t                 target;
+    logic                early;
+    logic [RECORD_W-1:0] record;
   } recovery_t;
 
   // --------------------------------------------------------------------------

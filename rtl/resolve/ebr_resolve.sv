@@ -220,6 +220,8 @@ module ebr_resolve
     resolve_recovery_r2.squash_mask = squash_mask_r2;
     resolve_recovery_r2.taken       = winner_taken_r2;
     resolve_recovery_r2.target      = winner_target_r2;
+    resolve_recovery_r2.early       = 1'b0;
+    resolve_recovery_r2.record      = '0;
   end
 
   // ==========================================================================
