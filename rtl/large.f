@@ -10,4 +10,5 @@ rtl/walker/ebr_walker.sv
 rtl/resolve/ebr_resolve.sv
 rtl/frontend/ebr_frontend_repair.sv
 rtl/csr/ebr_csr.sv
+rtl/collector/ebr_event_collector.sv
 rtl/top/ebr_top.sv
