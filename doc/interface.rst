@@ -500,8 +500,9 @@ A record is trained at the first outcome below:
   record) squashes the event's instruction. The distance from B to the
   event is written. When the entry was valid and held the same distance the
   confidence rises by one (saturating at 3). When it held another distance,
-  the confidence falls by one, and at 0 the distance is replaced. An invalid
-  entry is written with the distance and confidence 1. A normal recovery at
+  the confidence falls by one, and when it was already 0 the distance is
+  replaced and the confidence stays 0. An invalid entry is written with the
+  distance and confidence 1. A normal recovery at
   an indirect branch or return also writes its actual target into the
   indirect-target table and sets that entry valid.
 * The record caused the early recovery that squashed its own event. It is
@@ -510,14 +511,35 @@ A record is trained at the first outcome below:
   (an indirect branch or return then writes its actual target). The record
   is freed untrained if the marked branch is squashed.
 * The event's instruction commits (it is older than the ROB head). The
-  confidence falls by one.
+  confidence falls by one. A record whose entry was invalid is freed with no
+  write.
 
 A flush frees every record untrained. Training writes go through the same
 single port as the lookups. A lookup has priority and a training write waits
 in its record, except that with no record free the oldest waiting write
 (by event age) goes first and the lookup of that cycle is lost. The write
 uses the entry that the record read at its lookup, so the last write to an
-entry wins.
+entry wins. The rules below settle the timing of records:
+
+* An outcome is taken at the end of the cycle in which it happens (R2 for a
+  recovery, R1 for the result of a marked branch), and the write can go from
+  the next cycle. A squash and a marked result at the same edge free the
+  record untrained.
+* A record is taken in E2 even when the recovery decided in R2 in that cycle
+  squashes the event, and it is then trained at once with the distance to
+  that recovery's branch. A record is also taken when early recovery is
+  disabled.
+* A false alarm and a dropped event make no lookup, so a waiting write can
+  go in that cycle. A lookup lost to a forced write ends its event (no record,
+  no prediction, nothing counted).
+* Waiting writes go oldest first by event ROB index (wrap rule), ties to the
+  lower record number. Free records are taken lowest number first. A record
+  freed at an edge can be taken from the next cycle.
+* A candidate younger than a recovery in progress is dropped in R2, as any
+  mispredict is (section 4.1).
+* Every register field that acts on an event (the enable, the class mask,
+  the limit and the thresholds) is taken from the register values at the
+  start of the event's E1 cycle and travels with the event.
 
 9. Register map
 ===============
@@ -558,7 +580,15 @@ Register             Reset value
 counters             0
 ==================== ====================
 
-A counter counts up by the events of each cycle and wraps at 2^64. A write
+A counter counts up by the events of each cycle and wraps at 2^64. Each
+event is counted at the end of the cycle of its stage: MISPREDICTS, EARLY and
+EARLY_UNDONE in R2 (EARLY_UNDONE when the recovery of a marked branch's
+mispredict is acted on), EARLY_CONFIRMED in R1, FALSE_ALARMS and
+EVENTS_DROPPED in E1, NO_RECORD in E2, and RESTORES (no entry replayed) and
+WALKS (at least one entry replayed) in the cycle that loads the restore pulse
+of a recovery. Cancelled restores and the restore after a flush are not
+counted. A write gives no response, and an address that is not a multiple of
+8 is unmapped. A write
 to a counter loads the written value. A write and a count in the same cycle
 load the written value. A read returns the value held at the start of its
 cycle, so the counts of that cycle are not included.
