@@ -56,6 +56,13 @@ package ebr_ref_model_pkg;
     return (second - first + ROB_CIRCLE) % ROB_CIRCLE;
   endfunction
 
+  // First argument strictly older than the second
+  function automatic bit rob_before(input int first, input int second);
+    int gap;
+    gap = rob_gap(first, second);
+    return (gap != 0) && (gap < ROB_ENTRIES);
+  endfunction
+
   function automatic freelist_head_t freelist_advance(input freelist_head_t head, input int step);
     return freelist_head_t'((int'(head) + step) % FREELIST_ENTRIES);
   endfunction
@@ -69,22 +76,54 @@ package ebr_ref_model_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam int          REGISTER_CONTROL    = 'h000;
+  localparam int          REGISTER_NULL_PAGE  = 'h008;
+  localparam int          REGISTER_THRESHOLDS = 'h010;
+  localparam int          REGISTER_COUNTERS   = 'h100;
+  localparam int          COUNTERS            = 9;
+
+  localparam logic [63:0] CONTROL_RESET       = 64'h0000_0000_0000_FF01;
+  localparam logic [63:0] NULL_PAGE_RESET     = 64'h0000_0000_0000_1000;
+  localparam logic [63:0] THRESHOLDS_RESET    = 64'h0000_0000_0000_0403;
+
+  // Counter number is (address - REGISTER_COUNTERS) / 8
+  localparam int          COUNT_MISPREDICTS     = 0;
+  localparam int          COUNT_RESTORES        = 1;
+  localparam int          COUNT_WALKS           = 2;
+  localparam int          COUNT_EARLY           = 3;
+  localparam int          COUNT_EARLY_CONFIRMED = 4;
+  localparam int          COUNT_EARLY_UNDONE    = 5;
+  localparam int          COUNT_FALSE_ALARMS    = 6;
+  localparam int          COUNT_EVENTS_DROPPED  = 7;
+  localparam int          COUNT_NO_RECORD       = 8;
+
+  localparam int          CONFIDENCE_MAX        = 3;
+  localparam int          CONFIDENCE_PREDICT    = 2;
+  localparam int          NESTED_SOURCE         = EVENT_PORTS;
+
+  // --------------------------------------------------------------------------
   // Model records
   // --------------------------------------------------------------------------
   typedef struct {
-    int              rob;
-    pc_t             pc;
-    branch_kind_e    kind;
-    bit              compressed;
-    bit              current_taken;
-    pc_t             current_target;
-    frontend_state_t frontend;
-    bit              covering_valid;
-    int              covering_id;
-    int              covering_owner;
-    int              covering_replay;
-    bit              resolved;
-    longint          renamed_cycle;
+    int                          rob;
+    pc_t                         pc;
+    branch_kind_e                kind;
+    bit                          compressed;
+    bit                          current_taken;
+    pc_t                         current_target;
+    frontend_state_t             frontend;
+    logic [FOLDED_HISTORY_W-1:0] folded_history;
+    bit                          covering_valid;
+    int                          covering_id;
+    int                          covering_owner;
+    int                          covering_replay;
+    bit                          resolved;
+    bit                          marked;
+    bit                          record_valid;
+    int                          record_id;
+    longint                      renamed_cycle;
   } model_branch_t;
 
   typedef struct {
@@ -95,11 +134,67 @@ package ebr_ref_model_pkg;
     int    tag;
   } model_log_t;
 
+  // Port mispredicts and the early candidate share one form in R2
   typedef struct {
     int  tag;
     bit  taken;
     pc_t target;
+    bit  was_marked;
+    bit  early;
+    int  event_rob;
+    bit  record_valid;
+    int  record_id;
   } model_mispredict_t;
+
+  typedef struct {
+    bit valid;
+    int distance;
+    int confidence;
+  } model_distance_t;
+
+  typedef struct {
+    bit  valid;
+    pc_t target;
+  } model_target_t;
+
+  typedef struct {
+    event_class_e                event_class;
+    int                          rob;
+    pc_t                         pc;
+    logic [FOLDED_HISTORY_W-1:0] folded_history;
+    int                          source;
+  } model_event_t;
+
+  typedef struct {
+    longint       cycle;
+    model_event_t raised;
+  } model_nested_t;
+
+  typedef struct {
+    bit              valid;
+    model_event_t    taken;
+    int              index;
+    model_distance_t distance;
+    model_target_t   target;
+  } model_lookup_t;
+
+  typedef enum int {
+    RECORD_FREE,
+    RECORD_WAITING,
+    RECORD_MARKED,
+    RECORD_PENDING
+  } record_state_e;
+
+  typedef struct {
+    record_state_e   state;
+    int              index;
+    int              event_rob;
+    model_distance_t read_entry;
+    int              marked_tag;
+    model_distance_t write_entry;
+    bit              write_target;
+    pc_t             target;
+  } model_record_t;
 
   // --------------------------------------------------------------------------
   // Reference model
@@ -112,6 +207,7 @@ package ebr_ref_model_pkg;
     kill_t          expected_kill;
     redirect_t      expected_redirect;
     logic           expected_csr_ready;
+    csr_response_t  expected_csr_response;
     bit             reset_expected;
 
     // Rule violations seen in the stream, one message each
@@ -151,6 +247,7 @@ package ebr_ref_model_pkg;
     bit             recovery_in_kill;
     bit             recovery_from_checkpoint;
     int             recovery_replay;
+    int             recovery_length;
     int             recovery_rob;
     rename_map_t    recovery_map;
     freelist_head_t recovery_freelist;
@@ -165,7 +262,45 @@ package ebr_ref_model_pkg;
     int             window_head;
     int             window_size;
 
+    // Wrong-path events, early recovery and registers, off unless asked for
+    bit             early_model;
+
+    // Configuration registers
+    bit                       early_enable;
+    logic [EVENT_CLASSES-1:0] class_enable;
+    logic [ADDRESS_W-1:0]     null_page_limit;
+    int                       nested_threshold;
+    int                       tlb_threshold;
+    logic [CSR_DATA_W-1:0]    counter[COUNTERS];
+    int                       counter_step[COUNTERS];
+
+    // Tables, records and stage registers
+    model_distance_t   distance_table[DISTANCE_ENTRIES];
+    model_target_t     target_table[TARGET_ENTRIES];
+    model_record_t     event_record[EVENT_RECORDS];
+    model_lookup_t     lookup_stage;
+    bit                candidate_valid;
+    model_mispredict_t candidate;
+    model_nested_t     nested_queue[$];
+    int                nested_count;
+    bit                nested_oldest_valid;
+    int                nested_oldest;
+
+    // R2 winners of this cycle (0) and the two before, as ROB positions
+    bit                decision_valid[3];
+    int                decision_rob[3];
+
+    // State at the start of the cycle
+    bit                live_begin[TAGS];
+    int                live_tag_begin[TAGS];
+    bit                resolved_begin[TAGS];
+    bit                marked_begin[TAGS];
+    int                head_begin;
+    int                rob_head_begin;
+    model_record_t     record_begin[EVENT_RECORDS];
+
     function new();
+      early_model = 1'b0;
       clear();
       set_outputs(1'b1);
     endfunction
@@ -199,11 +334,57 @@ package ebr_ref_model_pkg;
       recovery_tag             = 0;
       recovery_in_kill         = 1'b0;
       recovery_from_checkpoint = 1'b0;
+      recovery_length          = 0;
       restore_scheduled        = 1'b0;
       restore_cycle            = 0;
       cycle                    = 0;
       window_head              = 0;
       window_size              = 0;
+      clear_early();
+    endfunction
+
+    function void clear_early();
+      early_enable     = CONTROL_RESET[0];
+      class_enable     = CONTROL_RESET[15:8];
+      null_page_limit  = NULL_PAGE_RESET;
+      nested_threshold = int'(THRESHOLDS_RESET[3:0]);
+      tlb_threshold    = int'(THRESHOLDS_RESET[11:8]);
+      for (int number = 0; number < COUNTERS; number++) begin
+        counter[number]      = '0;
+        counter_step[number] = 0;
+      end
+      for (int entry = 0; entry < DISTANCE_ENTRIES; entry++) begin
+        distance_table[entry] = '{valid: 1'b0, distance: 0, confidence: 0};
+      end
+      for (int entry = 0; entry < TARGET_ENTRIES; entry++) begin
+        target_table[entry] = '{valid: 1'b0, target: '0};
+      end
+      for (int number = 0; number < EVENT_RECORDS; number++) begin
+        free_record(number);
+      end
+      lookup_stage.valid    = 1'b0;
+      candidate_valid       = 1'b0;
+      candidate             = '{default: 0};
+      nested_queue.delete();
+      nested_count          = 0;
+      nested_oldest_valid   = 1'b0;
+      nested_oldest         = 0;
+      for (int age = 0; age < 3; age++) begin
+        decision_valid[age] = 1'b0;
+        decision_rob[age]   = 0;
+      end
+      expected_csr_response = '0;
+    endfunction
+
+    function void free_record(input int number);
+      event_record[number].state        = RECORD_FREE;
+      event_record[number].index        = 0;
+      event_record[number].event_rob    = 0;
+      event_record[number].read_entry   = '{valid: 1'b0, distance: 0, confidence: 0};
+      event_record[number].marked_tag   = 0;
+      event_record[number].write_entry  = '{valid: 1'b0, distance: 0, confidence: 0};
+      event_record[number].write_target = 1'b0;
+      event_record[number].target       = '0;
     endfunction
 
     function void set_outputs(input bit next_in_reset);
@@ -227,6 +408,7 @@ package ebr_ref_model_pkg;
         expected_restore          = '0;
         expected_kill             = '0;
         expected_redirect         = '0;
+        expected_csr_response     = '0;
       end
     endfunction
 
@@ -237,6 +419,10 @@ package ebr_ref_model_pkg;
 
     function bit tag_is_live(input int position);
       return live[position % TAGS] && (live_tag[position % TAGS] == position);
+    endfunction
+
+    function bit tag_was_live(input int position);
+      return live_begin[position % TAGS] && (live_tag_begin[position % TAGS] == position);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -270,11 +456,13 @@ package ebr_ref_model_pkg;
     // ------------------------------------------------------------------------
     // One clock cycle
     // ------------------------------------------------------------------------
-    function void step(input rename_group_t              group,
-                       input commit_t                    commit,
-                       input resolution_t [PORTS-1:0]    result,
-                       input bit                         in_reset,
-                       input bit                         next_in_reset);
+    function void step(input rename_group_t                group,
+                       input commit_t                      commit,
+                       input resolution_t [PORTS-1:0]      result,
+                       input event_t [EVENT_PORTS-1:0]     events,
+                       input csr_request_t                 request,
+                       input bit                           in_reset,
+                       input bit                           next_in_reset);
       bit                live_start[TAGS];
       int                live_tag_start[TAGS];
       bit                checkpoint_valid_start[CHECKPOINTS];
@@ -282,10 +470,12 @@ package ebr_ref_model_pkg;
       int                tail_start;
       int                rob_head_start;
       model_mispredict_t next_queue[$];
+      model_mispredict_t kept_queue[$];
       int                resolved_queue[$];
       model_mispredict_t winner;
       bit                winner_found;
       model_branch_t     record;
+      model_branch_t     winner_record;
       bit                use_checkpoint;
       tag_mask_t         mask;
       int                replay;
@@ -327,12 +517,16 @@ package ebr_ref_model_pkg;
       kill_next        = '0;
       redirect_next    = '0;
       restore_next     = '0;
+      mask             = '0;
+      winner_record    = branch_record[0];
+      begin_cycle();
 
       // K stage: replay length from the ROB head of this cycle
       if (recovery_in_kill) begin
         recovery_in_kill = 1'b0;
         replay = recovery_from_checkpoint ? recovery_replay
                                           : rob_gap(rob_head_start, recovery_rob) + 1;
+        recovery_length   = replay;
         restore_cycle     = cycle + 1 + (replay + WIDTH - 1) / WIDTH;
         restore_scheduled = 1'b1;
         if (trace) begin
@@ -350,15 +544,25 @@ package ebr_ref_model_pkg;
           position = mispredict_queue[entry].tag;
           if (!(live_start[position % TAGS] && live_tag_start[position % TAGS] == position)) continue;
           if (block_now && tag_before(recovery_tag, position)) continue;
+          kept_queue.push_back(mispredict_queue[entry]);
           if (!winner_found || tag_before(position, winner.tag)) begin
             winner       = mispredict_queue[entry];
+            winner_found = 1'b1;
+          end
+        end
+
+        // Early candidate from E2 joins the same select
+        if (early_model && candidate_valid && candidate_kept(result, kept_queue)) begin
+          if (!winner_found || tag_before(candidate.tag, winner.tag)) begin
+            winner       = candidate;
             winner_found = 1'b1;
           end
         end
       end
 
       if (winner_found) begin
-        record = branch_record[winner.tag % TAGS];
+        record        = branch_record[winner.tag % TAGS];
+        winner_record = record;
 
         use_checkpoint = record.covering_valid &&
                          checkpoint_valid[record.covering_id] &&
@@ -377,7 +581,7 @@ package ebr_ref_model_pkg;
         kill_next.tag         = tag_value(winner.tag);
         kill_next.rob         = rob_value(record.rob);
         kill_next.squash_mask = mask;
-        kill_next.early       = 1'b0;
+        kill_next.early       = winner.early;
 
         redirect_next.valid    = 1'b1;
         redirect_next.pc       = winner.taken ? winner.target
@@ -401,6 +605,11 @@ package ebr_ref_model_pkg;
                    record.covering_id, record.covering_owner, record.covering_replay,
                    checkpoint_valid[record.covering_id], checkpoint_owner[record.covering_id],
                    head_start);
+          if (winner.early) begin
+            $display("MODEL cycle %0d early recovery of tag %0d from the event at ROB %0d, record %0d (%0b), new path %0b %h",
+                     cycle, winner.tag, winner.event_rob, winner.record_id, winner.record_valid,
+                     winner.taken, winner.target);
+          end
         end
       end
 
@@ -416,7 +625,9 @@ package ebr_ref_model_pkg;
               (result[port].taken && record.current_taken &&
                result[port].target != record.current_target)) begin
             next_queue.push_back('{tag: position, taken: result[port].taken,
-                                   target: result[port].target});
+                                   target: result[port].target, was_marked: record.marked,
+                                   early: 1'b0, event_rob: 0, record_valid: 1'b0,
+                                   record_id: 0});
           end
         end
       end
@@ -527,7 +738,11 @@ package ebr_ref_model_pkg;
             fresh.current_taken   = group.slot[slot].info.predicted_taken;
             fresh.current_target  = group.slot[slot].info.predicted_target;
             fresh.frontend        = group.slot[slot].info.frontend;
+            fresh.folded_history  = group.slot[slot].info.folded_history;
             fresh.resolved        = 1'b0;
+            fresh.marked          = 1'b0;
+            fresh.record_valid    = 1'b0;
+            fresh.record_id       = 0;
             fresh.renamed_cycle   = cycle;
             if (slot == chosen_slot) begin
               chosen_tag            = position;
@@ -586,6 +801,7 @@ package ebr_ref_model_pkg;
       // Results mark their branches resolved unless squashed at this edge
       foreach (resolved_queue[entry]) begin
         branch_record[resolved_queue[entry] % TAGS].resolved = 1'b1;
+        branch_record[resolved_queue[entry] % TAGS].marked   = 1'b0;
       end
 
       // Recovery applied at the end of R2
@@ -596,7 +812,10 @@ package ebr_ref_model_pkg;
         tail_tag = tag_step(winner.tag, 1);
         branch_record[winner.tag % TAGS].current_taken  = winner.taken;
         branch_record[winner.tag % TAGS].current_target = winner.target;
-        branch_record[winner.tag % TAGS].resolved       = 1'b1;
+        branch_record[winner.tag % TAGS].resolved       = !winner.early;
+        branch_record[winner.tag % TAGS].marked         = winner.early;
+        branch_record[winner.tag % TAGS].record_valid   = winner.early && winner.record_valid;
+        branch_record[winner.tag % TAGS].record_id      = winner.record_id;
         record         = branch_record[winner.tag % TAGS];
         replay_counter = record.covering_replay;
         pointer_valid  = record.covering_valid;
@@ -631,7 +850,13 @@ package ebr_ref_model_pkg;
         restore_next.valid         = 1'b1;
         restore_next.map           = recovery_map;
         restore_next.freelist_head = recovery_freelist;
+        counter_step[(recovery_length == 0) ? COUNT_RESTORES : COUNT_WALKS]++;
       end
+
+      if (early_model) begin
+        event_step(events, commit, result, winner_found, winner, winner_record, mask);
+      end
+      register_step(request);
 
       mispredict_queue  = next_queue;
       block_now         = recovery_active;
@@ -641,6 +866,595 @@ package ebr_ref_model_pkg;
       expected_redirect = redirect_next;
       cycle++;
       set_outputs(next_in_reset);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Start of a cycle
+    // ------------------------------------------------------------------------
+    function void begin_cycle();
+      for (int tag_index = 0; tag_index < TAGS; tag_index++) begin
+        live_begin[tag_index]     = live[tag_index];
+        live_tag_begin[tag_index] = live_tag[tag_index];
+        resolved_begin[tag_index] = branch_record[tag_index].resolved;
+        marked_begin[tag_index]   = branch_record[tag_index].marked;
+      end
+      head_begin     = head_tag;
+      rob_head_begin = rob_head;
+      record_begin   = event_record;
+      for (int number = 0; number < COUNTERS; number++) begin
+        counter_step[number] = 0;
+      end
+    endfunction
+
+    // Live branch that is unresolved or marked
+    function bit tag_open(input int position);
+      return tag_was_live(position) && !resolved_begin[position % TAGS];
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // R2 checks of the early candidate
+    // ------------------------------------------------------------------------
+    function bit candidate_kept(input resolution_t [PORTS-1:0] result,
+                                input model_mispredict_t kept_queue[$]);
+      int position;
+      position = candidate.tag;
+
+      if (!tag_was_live(position)) return 1'b0;
+      if (resolved_begin[position % TAGS] || marked_begin[position % TAGS]) return 1'b0;
+
+      // The resolution wins
+      for (int port = 0; port < PORTS; port++) begin
+        if (result[port].valid && tag_position(result[port].tag) == position) return 1'b0;
+      end
+
+      if (block_now && tag_before(recovery_tag, position)) return 1'b0;
+
+      // Evidence squashed by a kept port mispredict
+      foreach (kept_queue[entry]) begin
+        if (rob_before(branch_record[kept_queue[entry].tag % TAGS].rob, candidate.event_rob)) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Wrong-path event stages, records and training
+    // ------------------------------------------------------------------------
+    function void event_step(input event_t [EVENT_PORTS-1:0] events,
+                             input commit_t                  commit,
+                             input resolution_t [PORTS-1:0]  result,
+                             input bit                       winner_found,
+                             input model_mispredict_t        winner,
+                             input model_branch_t            winner_record,
+                             input tag_mask_t                mask);
+      int                write_record;
+      bit                all_busy;
+      bit                forced_write;
+      bit                lookup_wanted;
+      bit                oldest_valid;
+      int                oldest;
+      model_lookup_t     lookup_next;
+      bit                candidate_next_valid;
+      model_mispredict_t candidate_next;
+
+      // Owner of the table port in this cycle
+      write_record = oldest_pending();
+      all_busy     = 1'b1;
+      for (int number = 0; number < EVENT_RECORDS; number++) begin
+        if (record_begin[number].state == RECORD_FREE) all_busy = 1'b0;
+      end
+      forced_write = all_busy && (write_record >= 0);
+
+      // Oldest open branch, which clears the nested count when it changes
+      oldest_open(oldest_valid, oldest);
+      if (oldest_valid != nested_oldest_valid || (oldest_valid && oldest != nested_oldest)) begin
+        nested_count = 0;
+      end
+      nested_oldest_valid = oldest_valid;
+      nested_oldest       = oldest;
+
+      // Outcome of the R2 winner
+      decision_valid[0] = winner_found;
+      decision_rob[0]   = winner_record.rob;
+      if (winner_found) begin
+        recovery_outcome(winner, winner_record, mask, oldest_valid, oldest);
+      end
+
+      // Outcome of marked branches in R1
+      if (!commit.flush) marked_outcome(result, winner_found, mask);
+
+      // E2
+      candidate_next_valid = 1'b0;
+      candidate_next       = '{default: 0};
+      if (lookup_stage.valid && !commit.flush) begin
+        entry_stage(winner_found, winner, winner_record, candidate_next_valid, candidate_next);
+      end
+
+      // Events whose instruction committed
+      if (!commit.flush) commit_outcome();
+
+      // E1
+      lookup_next.valid = 1'b0;
+      lookup_wanted     = 1'b0;
+      intake_stage(events, commit.flush, forced_write, lookup_next, lookup_wanted);
+
+      // Training write through the lookup port
+      if (!commit.flush && write_record >= 0 && (forced_write || !lookup_wanted)) begin
+        training_write(write_record);
+      end
+
+      if (commit.flush) begin
+        for (int number = 0; number < EVENT_RECORDS; number++) free_record(number);
+        lookup_next.valid    = 1'b0;
+        candidate_next_valid = 1'b0;
+      end
+
+      lookup_stage    = lookup_next;
+      candidate_valid = candidate_next_valid;
+      candidate       = candidate_next;
+      decision_valid[2] = decision_valid[1];
+      decision_rob[2]   = decision_rob[1];
+      decision_valid[1] = decision_valid[0];
+      decision_rob[1]   = decision_rob[0];
+    endfunction
+
+    function void oldest_open(output bit found, output int position);
+      found    = 1'b0;
+      position = 0;
+      for (int age = 0; age < TAGS; age++) begin
+        if (tag_open(tag_step(head_begin, age))) begin
+          found    = 1'b1;
+          position = tag_step(head_begin, age);
+          return;
+        end
+      end
+    endfunction
+
+    // Oldest waiting write, by event age
+    function int oldest_pending();
+      int chosen;
+      chosen = -1;
+      for (int number = 0; number < EVENT_RECORDS; number++) begin
+        if (record_begin[number].state != RECORD_PENDING) continue;
+        if (chosen < 0 ||
+            rob_before(record_begin[number].event_rob, record_begin[chosen].event_rob)) begin
+          chosen = number;
+        end
+      end
+      return chosen;
+    endfunction
+
+    function void recovery_outcome(input model_mispredict_t winner,
+                                   input model_branch_t     winner_record,
+                                   input tag_mask_t         mask,
+                                   input bit                oldest_valid,
+                                   input int                oldest);
+      model_event_t raised;
+
+      // Statistics
+      if (winner.early) begin
+        counter_step[COUNT_EARLY]++;
+      end else begin
+        counter_step[COUNT_MISPREDICTS]++;
+        if (winner.was_marked) counter_step[COUNT_EARLY_UNDONE]++;
+      end
+
+      // Mispredict under an older open branch
+      if (!winner.early && oldest_valid && tag_before(oldest, winner.tag)) begin
+        nested_count++;
+        if (nested_count >= nested_threshold) begin
+          nested_count          = 0;
+          raised.event_class    = EVENT_MISPREDICT_NESTED;
+          raised.rob            = winner_record.rob;
+          raised.pc             = winner_record.pc;
+          raised.folded_history = winner_record.folded_history;
+          raised.source         = NESTED_SOURCE;
+          nested_queue.push_back('{cycle: cycle + 2, raised: raised});
+          if (trace) begin
+            $display("MODEL cycle %0d nested mispredict event for tag %0d ROB %0d, oldest open tag %0d",
+                     cycle, winner.tag, winner_record.rob, oldest);
+          end
+        end
+      end
+
+      // Records squashed by the recovery
+      for (int number = 0; number < EVENT_RECORDS; number++) begin
+        case (event_record[number].state)
+          RECORD_WAITING: begin
+            if (winner.early && winner.record_valid && winner.record_id == number) begin
+              event_record[number].state      = RECORD_MARKED;
+              event_record[number].marked_tag = winner.tag;
+            end else if (rob_before(winner_record.rob, event_record[number].event_rob)) begin
+              squash_training(number, winner, winner_record);
+            end
+          end
+          RECORD_MARKED: begin
+            if (mask[event_record[number].marked_tag % TAGS] &&
+                tag_was_live(event_record[number].marked_tag)) begin
+              free_record(number);
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    endfunction
+
+    function void squash_training(input int                number,
+                                  input model_mispredict_t winner,
+                                  input model_branch_t     winner_record);
+      int              distance;
+      model_distance_t entry;
+      model_distance_t written;
+
+      distance = rob_gap(winner_record.rob, event_record[number].event_rob);
+      entry    = event_record[number].read_entry;
+      if (!entry.valid) begin
+        written = '{valid: 1'b1, distance: distance, confidence: 1};
+      end else if (entry.distance == distance) begin
+        written = '{valid: 1'b1, distance: distance,
+                    confidence: (entry.confidence < CONFIDENCE_MAX) ? entry.confidence + 1
+                                                                    : CONFIDENCE_MAX};
+      end else if (entry.confidence > 0) begin
+        written = '{valid: 1'b1, distance: entry.distance, confidence: entry.confidence - 1};
+      end else begin
+        written = '{valid: 1'b1, distance: distance, confidence: 0};
+      end
+
+      event_record[number].state        = RECORD_PENDING;
+      event_record[number].write_entry  = written;
+      event_record[number].write_target = !winner.early &&
+                                          (winner_record.kind == KIND_INDIRECT ||
+                                           winner_record.kind == KIND_RETURN);
+      event_record[number].target       = winner.target;
+      if (trace) begin
+        $display("MODEL cycle %0d record %0d squashed by tag %0d, distance %0d, entry %0d:%0d:%0d",
+                 cycle, number, winner.tag, distance, written.valid, written.distance,
+                 written.confidence);
+      end
+    endfunction
+
+    function void marked_outcome(input resolution_t [PORTS-1:0] result,
+                                 input bit                      winner_found,
+                                 input tag_mask_t               mask);
+      int              position;
+      int              number;
+      bit              matched;
+      model_branch_t   branch;
+      model_distance_t entry;
+
+      for (int port = 0; port < PORTS; port++) begin
+        if (!result[port].valid) continue;
+        position = tag_position(result[port].tag);
+        if (!tag_was_live(position) || !marked_begin[position % TAGS]) continue;
+
+        // A squash at the same edge wins
+        if (winner_found && mask[position % TAGS]) continue;
+
+        branch  = branch_record[position % TAGS];
+        matched = !((result[port].taken != branch.current_taken) ||
+                    (result[port].taken && branch.current_taken &&
+                     result[port].target != branch.current_target));
+        if (matched) counter_step[COUNT_EARLY_CONFIRMED]++;
+        if (!branch.record_valid) continue;
+
+        number = branch.record_id;
+        if (event_record[number].state != RECORD_MARKED ||
+            event_record[number].marked_tag != position) begin
+          violation($sformatf("model: record %0d does not wait for marked tag %0d", number,
+                              position));
+          continue;
+        end
+
+        entry = event_record[number].read_entry;
+        if (matched) begin
+          entry.confidence = (entry.confidence < CONFIDENCE_MAX) ? entry.confidence + 1
+                                                                 : CONFIDENCE_MAX;
+        end else begin
+          entry.confidence = (entry.confidence > 0) ? entry.confidence - 1 : 0;
+        end
+        event_record[number].state        = RECORD_PENDING;
+        event_record[number].write_entry  = entry;
+        event_record[number].write_target = !matched && (branch.kind == KIND_INDIRECT ||
+                                                         branch.kind == KIND_RETURN);
+        event_record[number].target       = result[port].target;
+        if (trace) begin
+          $display("MODEL cycle %0d marked tag %0d resolves %s, record %0d entry %0d:%0d",
+                   cycle, position, matched ? "on the new path" : "off the new path", number,
+                   entry.distance, entry.confidence);
+        end
+      end
+    endfunction
+
+    function void commit_outcome();
+      model_distance_t entry;
+      for (int number = 0; number < EVENT_RECORDS; number++) begin
+        if (event_record[number].state != RECORD_WAITING) continue;
+        if (!rob_before(event_record[number].event_rob, rob_head)) continue;
+        entry = event_record[number].read_entry;
+        if (!entry.valid) begin
+          free_record(number);
+          continue;
+        end
+        entry.confidence = (entry.confidence > 0) ? entry.confidence - 1 : 0;
+        event_record[number].state        = RECORD_PENDING;
+        event_record[number].write_entry  = entry;
+        event_record[number].write_target = 1'b0;
+      end
+    endfunction
+
+    function void training_write(input int number);
+      int index;
+      index = event_record[number].index;
+      distance_table[index % DISTANCE_ENTRIES] = event_record[number].write_entry;
+      if (event_record[number].write_target) begin
+        target_table[index % TARGET_ENTRIES] = '{valid: 1'b1,
+                                                 target: event_record[number].target};
+      end
+      if (trace) begin
+        $display("MODEL cycle %0d record %0d writes entry %0d: %0d:%0d:%0d%s", cycle, number,
+                 index % DISTANCE_ENTRIES, event_record[number].write_entry.valid,
+                 event_record[number].write_entry.distance,
+                 event_record[number].write_entry.confidence,
+                 event_record[number].write_target ? " and its target" : "");
+      end
+      free_record(number);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // E2: record, entry check and target branch
+    // ------------------------------------------------------------------------
+    function void entry_stage(input bit                 winner_found,
+                              input model_mispredict_t  winner,
+                              input model_branch_t      winner_record,
+                              output bit                next_valid,
+                              output model_mispredict_t next);
+      model_lookup_t stage;
+      int            number;
+      int            target_rob;
+      int            position;
+      model_log_t    target_log;
+      model_branch_t branch;
+      bit            taken;
+      pc_t           target;
+
+      stage      = lookup_stage;
+      next_valid = 1'b0;
+      next       = '{default: 0};
+
+      // Record
+      number = -1;
+      for (int slot = 0; slot < EVENT_RECORDS; slot++) begin
+        if (record_begin[slot].state == RECORD_FREE) begin
+          number = slot;
+          break;
+        end
+      end
+      if (number < 0) begin
+        counter_step[COUNT_NO_RECORD]++;
+      end else begin
+        free_record(number);
+        event_record[number].state      = RECORD_WAITING;
+        event_record[number].index      = stage.index;
+        event_record[number].event_rob  = stage.taken.rob;
+        event_record[number].read_entry = stage.distance;
+      end
+
+      // Squashed by the recovery decided in this cycle
+      if (winner_found && rob_before(winner_record.rob, stage.taken.rob)) begin
+        if (number >= 0) squash_training(number, winner, winner_record);
+        return;
+      end
+
+      if (!(early_enable && stage.distance.valid &&
+            stage.distance.confidence >= CONFIDENCE_PREDICT)) begin
+        return;
+      end
+
+      // Target inside the live window
+      target_rob = (stage.taken.rob - stage.distance.distance + ROB_CIRCLE) % ROB_CIRCLE;
+      if (!(rob_gap(rob_head_begin, stage.taken.rob) < ROB_ENTRIES &&
+            rob_gap(rob_head_begin, target_rob) < rob_gap(rob_head_begin, stage.taken.rob))) begin
+        return;
+      end
+
+      target_log = log_entry[target_rob % ROB_ENTRIES];
+      if (!target_log.branch) return;
+      position = target_log.tag;
+      if (!tag_open(position) || marked_begin[position % TAGS]) return;
+
+      // New path
+      branch = branch_record[position % TAGS];
+      case (branch.kind)
+        KIND_CONDITIONAL: begin
+          taken  = !branch.current_taken;
+          target = branch.current_target;
+        end
+        KIND_INDIRECT, KIND_RETURN: begin
+          if (!stage.target.valid) return;
+          taken  = 1'b1;
+          target = stage.target.target;
+        end
+        default: begin
+          return;
+        end
+      endcase
+
+      next_valid = 1'b1;
+      next       = '{tag: position, taken: taken, target: target, was_marked: 1'b0,
+                     early: 1'b1, event_rob: stage.taken.rob, record_valid: number >= 0,
+                     record_id: (number >= 0) ? number : 0};
+      if (trace) begin
+        $display("MODEL cycle %0d E2 candidate tag %0d ROB %0d from the event at ROB %0d, distance %0d",
+                 cycle, position, target_rob, stage.taken.rob, stage.distance.distance);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // E1: filters, oldest event, false alarm and table read
+    // ------------------------------------------------------------------------
+    function bit event_accepted(input event_t offered);
+      case (offered.event_class)
+        EVENT_MISPREDICT_NESTED: return 1'b0;
+        EVENT_NULL_PAGE:         if (!(offered.address < null_page_limit)) return 1'b0;
+        EVENT_TLB_MISSES:        if (!(int'(offered.tlb_misses) >= tlb_threshold)) return 1'b0;
+        default: begin
+        end
+      endcase
+      return class_enable[offered.event_class];
+    endfunction
+
+    function bit squashed_at_intake(input int event_rob);
+      for (int age = 0; age < 3; age++) begin
+        if (decision_valid[age] && rob_before(decision_rob[age], event_rob)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void intake_stage(input event_t [EVENT_PORTS-1:0] events,
+                               input bit                       flush,
+                               input bit                       forced_write,
+                               output model_lookup_t           lookup_next,
+                               output bit                      lookup_wanted);
+      model_event_t                left[$];
+      model_event_t                offered;
+      model_event_t                taken;
+      model_nested_t               later[$];
+      bit                          false_alarm;
+      int                          index;
+      logic [FOLDED_HISTORY_W-1:0] table_index;
+
+      lookup_next.valid = 1'b0;
+      lookup_wanted     = 1'b0;
+
+      // Port events
+      for (int port = 0; port < EVENT_PORTS; port++) begin
+        if (!events[port].valid || !event_accepted(events[port])) continue;
+        offered.event_class    = events[port].event_class;
+        offered.rob            = rob_position(events[port].rob);
+        offered.pc             = events[port].pc;
+        offered.folded_history = events[port].folded_history;
+        offered.source         = port;
+        if (flush || squashed_at_intake(offered.rob)) continue;
+        left.push_back(offered);
+      end
+
+      // Event raised by the nested count
+      foreach (nested_queue[entry]) begin
+        if (nested_queue[entry].cycle > cycle) begin
+          later.push_back(nested_queue[entry]);
+        end else if (nested_queue[entry].cycle == cycle) begin
+          offered = nested_queue[entry].raised;
+          if (flush || !class_enable[EVENT_MISPREDICT_NESTED] ||
+              squashed_at_intake(offered.rob)) continue;
+          left.push_back(offered);
+        end
+      end
+      nested_queue = later;
+
+      if (left.size() == 0) return;
+
+      // Oldest by ROB index, lower source first on a tie
+      taken = left[0];
+      foreach (left[entry]) begin
+        if (rob_before(left[entry].rob, taken.rob)) taken = left[entry];
+      end
+      counter_step[COUNT_EVENTS_DROPPED] += left.size() - 1;
+
+      false_alarm = 1'b1;
+      for (int tag_index = 0; tag_index < TAGS; tag_index++) begin
+        if (live_begin[tag_index] && !resolved_begin[tag_index] &&
+            rob_before(branch_record[tag_index].rob, taken.rob)) begin
+          false_alarm = 1'b0;
+        end
+      end
+      if (trace) begin
+        $display("MODEL cycle %0d E1 event class %0d from source %0d at ROB %0d%s%s", cycle,
+                 taken.event_class, taken.source, taken.rob, false_alarm ? ", false alarm" : "",
+                 (!false_alarm && forced_write) ? ", lookup lost to a training write" : "");
+      end
+      if (false_alarm) begin
+        counter_step[COUNT_FALSE_ALARMS]++;
+        return;
+      end
+
+      lookup_wanted = 1'b1;
+      if (forced_write) return;
+
+      table_index             = taken.pc[10:1] ^ taken.folded_history;
+      index                   = int'(table_index);
+      lookup_next.valid       = 1'b1;
+      lookup_next.taken       = taken;
+      lookup_next.index       = index;
+      lookup_next.distance    = distance_table[index % DISTANCE_ENTRIES];
+      lookup_next.target      = target_table[index % TARGET_ENTRIES];
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Register port
+    // ------------------------------------------------------------------------
+    function logic [CSR_DATA_W-1:0] register_read(input int address);
+      logic [CSR_DATA_W-1:0] data;
+      data = '0;
+      case (address)
+        REGISTER_CONTROL: begin
+          data[0]    = early_enable;
+          data[15:8] = class_enable;
+        end
+        REGISTER_NULL_PAGE: begin
+          data = null_page_limit;
+        end
+        REGISTER_THRESHOLDS: begin
+          data[3:0]  = 4'(nested_threshold);
+          data[11:8] = 4'(tlb_threshold);
+        end
+        default: begin
+          if (address >= REGISTER_COUNTERS && address < REGISTER_COUNTERS + 8 * COUNTERS &&
+              address % 8 == 0) begin
+            data = counter[(address - REGISTER_COUNTERS) / 8];
+          end
+        end
+      endcase
+      return data;
+    endfunction
+
+    function void register_write(input int address, input logic [CSR_DATA_W-1:0] data);
+      case (address)
+        REGISTER_CONTROL: begin
+          early_enable = data[0];
+          class_enable = data[15:8];
+        end
+        REGISTER_NULL_PAGE: begin
+          null_page_limit = data;
+        end
+        REGISTER_THRESHOLDS: begin
+          nested_threshold = int'(data[3:0]);
+          tlb_threshold    = int'(data[11:8]);
+        end
+        default: begin
+          if (address >= REGISTER_COUNTERS && address < REGISTER_COUNTERS + 8 * COUNTERS &&
+              address % 8 == 0) begin
+            counter[(address - REGISTER_COUNTERS) / 8] = data;
+          end
+        end
+      endcase
+    endfunction
+
+    // Reads see the registers before this cycle's counts and writes
+    function void register_step(input csr_request_t request);
+      expected_csr_response = '0;
+      if (request.valid && !request.write) begin
+        expected_csr_response.valid = 1'b1;
+        expected_csr_response.data  = register_read(int'(request.address));
+      end
+
+      for (int number = 0; number < COUNTERS; number++) begin
+        counter[number] += CSR_DATA_W'(counter_step[number]);
+      end
+      if (request.valid && request.write) begin
+        register_write(int'(request.address), request.write_data);
+      end
     endfunction
 
   endclass : ebr_ref_model

@@ -34,16 +34,19 @@ module ebr_scoreboard
   bit           compare_ready;
   bit           in_reset_now;
   bit           in_reset_next;
+  bit           early_model;
 
   initial begin
-    model          = new();
-    model.trace    = $test$plusargs("model_trace");
-    compare_count  = 0;
-    mismatch_count = 0;
-    cycle_count    = 0;
-    reset_stage    = 0;
-    reset_seen     = 1'b0;
-    compare_ready  = 1'b0;
+    model             = new();
+    model.trace       = $test$plusargs("model_trace");
+    early_model       = $test$plusargs("ebr_early_model");
+    model.early_model = early_model;
+    compare_count     = 0;
+    mismatch_count    = 0;
+    cycle_count       = 0;
+    reset_stage       = 0;
+    reset_seen        = 1'b0;
+    compare_ready     = 1'b0;
   end
 
   // A run that made no compare counts as one mismatch
@@ -91,9 +94,17 @@ module ebr_scoreboard
     end
     compare_field("status.block", 1024'(model.expected_status.block),
                   1024'(ebr_rename_status_o.block));
-    // The register port is not acted on yet, so ready is defined in reset only
-    if (model.reset_expected) begin
+    // Without the event and register model, ready is defined in reset only
+    if (early_model || model.reset_expected) begin
       compare_field("csr_ready", 1024'(model.expected_csr_ready), 1024'(ebr_csr_ready_o));
+    end
+    if (early_model) begin
+      compare_field("csr_response.valid", 1024'(model.expected_csr_response.valid),
+                    1024'(ebr_csr_response_o.valid));
+      if (model.expected_csr_response.valid && ebr_csr_response_o.valid === 1'b1) begin
+        compare_field("csr_response.data", 1024'(model.expected_csr_response.data),
+                      1024'(ebr_csr_response_o.data));
+      end
     end
 
     compare_field("restore.valid", 1024'(model.expected_restore.valid),
@@ -170,8 +181,8 @@ module ebr_scoreboard
       else if (reset_stage < 2) reset_stage++;
       in_reset_next = (rst_ni !== 1'b1) || (reset_stage < 2);
 
-      model.step(rename_ebr_group_i, rob_ebr_commit_i, execute_ebr_result_i,
-                 in_reset_now, in_reset_next);
+      model.step(rename_ebr_group_i, rob_ebr_commit_i, execute_ebr_result_i, core_ebr_event_i,
+                 csr_ebr_request_i, in_reset_now, in_reset_next);
       report_violations();
       compare_ready = 1'b1;
       cycle_count++;
