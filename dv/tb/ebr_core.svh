@@ -30,6 +30,7 @@ class ebr_core;
   longint unsigned flush_cycle;
   ebr_rob_entry    last_committed;
   ebr_rob_entry    watch[$];
+  ebr_rob_entry    recent[$];
 
   // ==========================================================================
   // Test controls
@@ -42,6 +43,7 @@ class ebr_core;
   bit program_done;
   bit verbose;
   int commit_log;
+  int flush_head_request;
 
   // ==========================================================================
   // Measurements and statistics
@@ -69,6 +71,18 @@ class ebr_core;
   int unsigned     all_tags_live_cycles;
   int unsigned     kills_during_walk;
 
+  // result outcomes and restore latency
+  int unsigned     results_resolved;
+  int unsigned     results_acted;
+  int unsigned     results_lost_to_older;
+  int unsigned     results_squashed_same_edge;
+  int unsigned     results_unexplained;
+  int unsigned     commit_gap_holds;
+  int unsigned     restore_histogram[int];
+  int unsigned     restore_over_bound;
+  int unsigned     last_restore_bound;
+  ebr_pkg::rob_t   head_this_cycle;
+
   function new(ebr_fetch_source source, ebr_knobs knobs, ebr_random random,
                longint unsigned reset_pc, longint unsigned trap_pc);
     this.source = source;
@@ -79,6 +93,7 @@ class ebr_core;
     rob         = new();
     execute     = new(knobs, random);
     commit_log  = 0;
+    flush_head_request = -1;
     reset(1'b0);
   endfunction
 
@@ -91,6 +106,7 @@ class ebr_core;
     pending_entry     = null;
     last_committed    = null;
     watch.delete();
+    recent.delete();
     settling          = 1'b1;
     first_group_due   = 1'b0;
     interrupt_request = 1'b0;
@@ -140,6 +156,7 @@ class ebr_core;
       ebr_fail("redirect without a kill");
     end
     check_watch(kill);
+    classify_results(kill);
 
     // restore
     if (restore.valid) begin
@@ -155,6 +172,7 @@ class ebr_core;
     end
 
     check_status(status);
+    head_this_cycle = rob.head;
 
     // Credit for this cycle is the state before its commits, because the
     // unit shows freed tags one cycle after the commit.
@@ -174,6 +192,7 @@ class ebr_core;
                  resolved[i].result_mispredict);
       end
       if (resolved[i].result_mispredict) watch.push_back(resolved[i]);
+      recent.push_back(resolved[i]);
     end
 
     // rename
@@ -208,6 +227,7 @@ class ebr_core;
     ebr_rob_entry entry = rob.find(kill.rob);
     ebr_rob_entry removed[$];
     bit           mask_reported = 1'b0;
+    int unsigned  bound_entries;
 
     kills++;
     if (verbose) begin
@@ -278,6 +298,34 @@ class ebr_core;
     last_resolve_cycle    = pending_resolve_cycle;
     last_kill_cycle       = ebr_cycle;
     last_walk_entries     = int'(ebr_pkg::rob_distance(rob.head, entry.rob)) + 1;
+    // The owner of a checkpoint may commit in R2 and still be the base, so
+    // the bound counts from the ROB head at the start of R2.
+    bound_entries         = int'(ebr_pkg::rob_distance(head_this_cycle, entry.rob)) + 1;
+    if (bound_entries > ebr_config_pkg::REPLAY_MAX) bound_entries = ebr_config_pkg::REPLAY_MAX;
+    last_restore_bound    = 3 + (bound_entries + WIDTH - 1) / WIDTH;
+  endfunction
+
+  // Every live result is resolved, acted on, lost to an older mispredict or
+  // squashed at the edge of its own intake.
+  function void classify_results(ebr_pkg::kill_t kill);
+    ebr_rob_entry keep[$];
+    foreach (recent[i]) begin
+      ebr_rob_entry entry = recent[i];
+      if (entry.resolve_cycle + 2 > ebr_cycle) begin
+        keep.push_back(entry);
+      end else if (entry.squashed && entry.squash_cycle <= entry.resolve_cycle + 1) begin
+        results_squashed_same_edge++;
+      end else if (!entry.result_mispredict) begin
+        results_resolved++;
+      end else if (kill.valid && kill.tag == entry.tag && !entry.squashed) begin
+        results_acted++;
+      end else if (entry.squashed && entry.squash_cycle == entry.resolve_cycle + 2) begin
+        results_lost_to_older++;
+      end else begin
+        results_unexplained++;
+      end
+    end
+    recent = keep;
   endfunction
 
   // A mispredict that survived two cycles must be the one killed now
@@ -323,6 +371,9 @@ class ebr_core;
                              ebr_config_pkg::RESTORE_LIMIT));
         end
         if (latency > max_restore_latency) max_restore_latency = latency;
+        if (!restore_histogram.exists(latency)) restore_histogram[latency] = 0;
+        restore_histogram[latency]++;
+        if (latency > last_restore_bound) restore_over_bound++;
         compare_restore(restore, pending_entry.map_after, pending_entry.freelist_after, "kill");
         last_restore_cycle = ebr_cycle;
       end
@@ -381,8 +432,14 @@ class ebr_core;
     if (!commit_hold && !random.chance(knobs.commit_stall_permille)) begin
       while (count < WIDTH) begin
         ebr_rob_entry entry = rob.oldest();
-        if (entry == null || !entry.complete(ebr_cycle)) break;
+        if (entry == null) break;
+        if (!entry.complete(ebr_cycle)) begin
+          if (entry.inst.branch && entry.result_presented) commit_gap_holds++;
+          break;
+        end
         if (entry.inst.exception) begin
+          if (entry.inst.wrong_path) ebr_fail($sformatf("wrong-path instruction at %h trapped",
+                                                        entry.inst.pc));
           trap = 1'b1;
           break;
         end
@@ -402,6 +459,10 @@ class ebr_core;
   endfunction
 
   function void commit_entry(ebr_rob_entry entry);
+    if (entry.inst.wrong_path) begin
+      ebr_fail($sformatf("wrong-path instruction at %h committed", entry.inst.pc));
+    end
+    entry.commit_cycle = ebr_cycle;
     if (entry.wrong_successor) begin
       ebr_fail($sformatf("branch at %h committed with fetch still on its wrong path",
                          entry.inst.pc));
@@ -429,7 +490,11 @@ class ebr_core;
     int              snapshot;
     longint unsigned resume_pc;
 
-    if (random.chance(knobs.random_head_permille)) begin
+    if (flush_head_request >= 0) begin
+      new_head.index = ebr_pkg::ROB_INDEX_W'(flush_head_request % ebr_config_pkg::ROB_ENTRIES);
+      new_head.wrap  = flush_head_request >= ebr_config_pkg::ROB_ENTRIES;
+      flush_head_request = -1;
+    end else if (random.chance(knobs.random_head_permille)) begin
       new_head.index = ebr_pkg::ROB_INDEX_W'(random.below(ebr_config_pkg::ROB_ENTRIES));
       new_head.wrap  = random.chance(500);
     end
@@ -460,7 +525,8 @@ class ebr_core;
   endfunction
 
   function void squash_entry(ebr_rob_entry entry);
-    entry.squashed = 1'b1;
+    entry.squashed     = 1'b1;
+    entry.squash_cycle = ebr_cycle;
     rename.squash(entry);
   endfunction
 
@@ -529,6 +595,7 @@ class ebr_core;
       entry.rename_cycle = ebr_cycle;
       execute.issue(entry, ebr_cycle);
       slots++;
+      if (entry.inst.end_group) break;
     end
 
     if (slots > 0) begin
@@ -541,6 +608,17 @@ class ebr_core;
       rename.next_tag = ebr_pkg::tag_add(status.next_tag, ebr_pkg::TAG_COUNT_W'(branches));
       if (rename.next_tag.wrap != tag_before.wrap) tag_wraps++;
     end
+  endfunction
+
+  // ==========================================================================
+  // Directed lookups
+  // ==========================================================================
+  function ebr_rob_entry find_label(int label);
+    for (int i = 0; i < rob.count; i++) begin
+      ebr_rob_entry entry = rob.slot[(int'(rob.head.index) + i) % ebr_config_pkg::ROB_ENTRIES];
+      if (entry != null && !entry.squashed && entry.inst.label == label) return entry;
+    end
+    return null;
   endfunction
 
   // ==========================================================================

@@ -3,21 +3,41 @@
 // ============================================================================
 
 class ebr_execute_model;
-  ebr_knobs     knobs;
-  ebr_random    random;
-  ebr_rob_entry pending[$];
-  ebr_rob_entry stale[$];
-  int unsigned  stale_presented;
-  int unsigned  results_presented;
+  localparam int unsigned PORTS = ebr_config_pkg::PORTS;
+
+  ebr_knobs             knobs;
+  ebr_random            random;
+  ebr_rob_entry         pending[$];
+  ebr_rob_entry         stale[$];
+  int unsigned          stale_presented;
+  int unsigned          results_presented;
+  int unsigned          busy_ports;
+
+  // results placed by a test for the next cycle
+  bit                   release_held;
+  bit                   forced_valid[PORTS];
+  ebr_rob_entry         forced_entry[PORTS];
+  ebr_pkg::resolution_t forced_result[PORTS];
 
   function new(ebr_knobs knobs, ebr_random random);
-    this.knobs  = knobs;
-    this.random = random;
+    this.knobs   = knobs;
+    this.random  = random;
+    release_held = 1'b0;
+    clear_forced();
   endfunction
 
   function void reset();
     pending.delete();
     stale.delete();
+    clear_forced();
+  endfunction
+
+  function void clear_forced();
+    foreach (forced_valid[p]) begin
+      forced_valid[p]  = 1'b0;
+      forced_entry[p]  = null;
+      forced_result[p] = '0;
+    end
   endfunction
 
   function void issue(ebr_rob_entry entry, longint unsigned cycle);
@@ -42,18 +62,84 @@ class ebr_execute_model;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Test-placed results
+  // --------------------------------------------------------------------------
+  // The entry may be live or squashed. A null entry sends the raw result.
+  function void force_result(int unsigned port, ebr_rob_entry entry, bit taken,
+                             longint unsigned target, ebr_pkg::tag_t tag = '0);
+    if (port >= PORTS || forced_valid[port]) begin
+      ebr_fail($sformatf("execute: port %0d forced twice or out of range", port));
+      return;
+    end
+    forced_valid[port]         = 1'b1;
+    forced_entry[port]         = entry;
+    forced_result[port].valid  = 1'b1;
+    forced_result[port].tag    = (entry != null) ? entry.tag : tag;
+    forced_result[port].taken  = taken;
+    forced_result[port].target = target;
+  endfunction
+
+  function void force_outcome(int unsigned port, ebr_rob_entry entry);
+    force_result(port, entry, entry.inst.taken,
+                 entry.inst.taken ? entry.inst.next_pc : 64'h0BAD_0000_0000_0000);
+  endfunction
+
+  function void take_entry(ebr_rob_entry entry);
+    ebr_rob_entry keep[$];
+    foreach (pending[i]) if (pending[i] != entry) keep.push_back(pending[i]);
+    pending = keep;
+    keep.delete();
+    foreach (stale[i]) if (stale[i] != entry) keep.push_back(stale[i]);
+    stale = keep;
+  endfunction
+
+  function void present_forced(longint unsigned cycle,
+                               ref ebr_pkg::resolution_t results[PORTS],
+                               ref ebr_rob_entry resolved[$]);
+    foreach (forced_valid[p]) begin
+      ebr_rob_entry entry = forced_entry[p];
+      if (!forced_valid[p]) continue;
+      results[p] = forced_result[p];
+      if (entry == null) continue;
+      take_entry(entry);
+      if (entry.squashed || entry.result_presented) begin
+        entry.stale_presented = 1'b1;
+        stale_presented++;
+        continue;
+      end
+      entry.result_presented  = 1'b1;
+      entry.resolve_cycle     = cycle;
+      entry.result_mispredict = mispredict(entry, forced_result[p].taken,
+                                           forced_result[p].target);
+      resolved.push_back(entry);
+      results_presented++;
+    end
+    clear_forced();
+  endfunction
+
+  function bit mispredict(ebr_rob_entry entry, bit taken, longint unsigned target);
+    return (taken != entry.current_taken) ||
+           (taken && entry.current_taken && target != entry.current_target);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // One cycle of results
   // --------------------------------------------------------------------------
   function void present(longint unsigned cycle,
-                        output ebr_pkg::resolution_t results[ebr_config_pkg::PORTS],
+                        output ebr_pkg::resolution_t results[PORTS],
                         ref ebr_rob_entry resolved[$]);
     ebr_rob_entry keep[$];
-    int unsigned  port_order[ebr_config_pkg::PORTS];
+    int unsigned  port_order[$];
     int unsigned  used;
 
     foreach (results[p]) results[p] = '0;
-    foreach (port_order[p]) port_order[p] = p;
-    for (int p = ebr_config_pkg::PORTS - 1; p > 0; p--) begin
+    present_forced(cycle, results, resolved);
+
+    // free ports in random order
+    for (int p = 0; p < PORTS; p++) begin
+      if (!results[p].valid) port_order.push_back(p);
+    end
+    for (int p = int'(port_order.size()) - 1; p > 0; p--) begin
       int unsigned other = random.below(p + 1);
       int unsigned value = port_order[p];
       port_order[p]     = port_order[other];
@@ -65,14 +151,16 @@ class ebr_execute_model;
     if (knobs.stale_first) present_stale(cycle, results, port_order, used);
 
     // live results, random pick among the ready ones
-    for (int attempt = 0; attempt < ebr_config_pkg::PORTS; attempt++) begin
+    for (int attempt = 0; attempt < PORTS; attempt++) begin
       int unsigned ready[$];
       int unsigned pick;
       ebr_rob_entry entry;
-      if (used >= ebr_config_pkg::PORTS) break;
+      if (used >= port_order.size()) break;
       if (random.chance(knobs.port_idle_permille)) continue;
       foreach (pending[i]) begin
-        if (pending[i].ready_cycle <= cycle) ready.push_back(i);
+        if (pending[i].ready_cycle <= cycle && (!pending[i].inst.held || release_held)) begin
+          ready.push_back(i);
+        end
       end
       if (ready.size() == 0) break;
       pick  = ready[random.below(ready.size())];
@@ -85,11 +173,9 @@ class ebr_execute_model;
       results[port_order[used]].target = entry.inst.taken ? entry.inst.next_pc :
                                                              random.next64();
       used++;
-      entry.result_presented = 1'b1;
-      entry.resolve_cycle    = cycle;
-      entry.result_mispredict =
-          (entry.inst.taken != entry.current_taken) ||
-          (entry.inst.taken && entry.current_taken && entry.inst.next_pc != entry.current_target);
+      entry.result_presented  = 1'b1;
+      entry.resolve_cycle     = cycle;
+      entry.result_mispredict = mispredict(entry, entry.inst.taken, entry.inst.next_pc);
       resolved.push_back(entry);
       results_presented++;
     end
@@ -100,16 +186,19 @@ class ebr_execute_model;
       if (stale[i].stale_until > cycle && !stale[i].stale_presented) keep.push_back(stale[i]);
     end
     stale = keep;
+
+    busy_ports = 0;
+    foreach (results[p]) busy_ports += int'(results[p].valid);
   endfunction
 
   // The outcome is inverted so that a result the design failed to drop shows
   // up as a kill for a squashed tag.
   function void present_stale(longint unsigned cycle,
-                              ref ebr_pkg::resolution_t results[ebr_config_pkg::PORTS],
-                              ref int unsigned port_order[ebr_config_pkg::PORTS],
+                              ref ebr_pkg::resolution_t results[PORTS],
+                              ref int unsigned port_order[$],
                               ref int unsigned used);
     foreach (stale[i]) begin
-      if (used >= ebr_config_pkg::PORTS) break;
+      if (used >= port_order.size()) break;
       if (stale[i].stale_presented || stale[i].stale_until < cycle) continue;
       if (!random.chance(knobs.stale_permille)) continue;
       results[port_order[used]].valid  = 1'b1;

@@ -16,6 +16,12 @@ class ebr_instruction;
   bit                    done;
   int unsigned           latency;
   int                    snapshot;
+
+  // directed stimulus
+  int                    label = -1;
+  bit                    held;
+  bit                    end_group;
+  bit                    wrong_path;
 endclass
 
 virtual class ebr_fetch_source;

@@ -88,6 +88,8 @@ module ebr_tb;
   bit                in_reset;
   bit                test_ended;
 
+  `include "ebr_tb_directed.svh"
+
   // ==========================================================================
   // Cycle step at the falling edge
   // ==========================================================================
@@ -129,6 +131,16 @@ module ebr_tb;
 
     core.cycle(!rst_ni, ebr_rename_status_o, ebr_rename_restore_o, ebr_core_kill_o,
                ebr_fetch_redirect_o, group, commit, results);
+
+    // case log
+    if (rst_ni && ebr_core_kill_o.valid) begin
+      kill_log.push_back('{cycle: ebr_cycle, tag: ebr_core_kill_o.tag,
+                           pc: ebr_fetch_redirect_o.pc, taken: ebr_fetch_redirect_o.taken});
+    end
+    if (rst_ni && ebr_rename_restore_o.valid) restore_log.push_back(ebr_cycle);
+    if (rst_ni && stall_monitor) monitor_step(results, group);
+    step_group_slots = 0;
+    foreach (group.slot[slot]) step_group_slots += int'(group.slot[slot].valid);
 
     if (rst_ni) begin
       rename_ebr_group_i   = group;
@@ -242,12 +254,12 @@ module ebr_tb;
     directed.clear();
     directed.add_alu(alu_before, exact_restore == 0);
     if (covered) begin
-      directed.add_branch(1'b0, PREDICT_CORRECT, CONFIDENCE_LOW, 1);
+      void'(directed.add_branch(1'b0, PREDICT_CORRECT, CONFIDENCE_LOW, 1));
       directed.add_alu(alu_between, 1'b1);
     end
     latency = 12 + (alu_before + alu_between) / WIDTH;
-    directed.add_branch(1'b1, PREDICT_WRONG, low_confidence ? CONFIDENCE_LOW : CONFIDENCE_HIGH,
-                        latency);
+    void'(directed.add_branch(1'b1, PREDICT_WRONG,
+                              low_confidence ? CONFIDENCE_LOW : CONFIDENCE_HIGH, latency));
     directed.add_alu(4, 1'b0);
 
     kills_before = core.kills;
@@ -324,6 +336,15 @@ module ebr_tb;
   // ==========================================================================
   // Test selection
   // ==========================================================================
+  function automatic bit directed_test(string name);
+    case (name)
+      "measure_recovery", "older_during_walk", "multi_mispredict", "checkpoints_exhausted",
+      "committed_base", "flush_stages", "flush_reuse", "commit_gap", "stale_tag_reuse",
+      "conditional_target": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic void configure(string name);
     case (name)
       "random": begin
@@ -354,7 +375,19 @@ module ebr_tb;
         knobs.latency_max           = 4;
         knobs.stale_permille        = 0;
       end
+
+      "walk_latency": begin
+        knobs.branch_permille         = 300;
+        knobs.flip_permille           = 80;
+        knobs.low_confidence_permille = 0;
+        knobs.latency_max             = 30;
+      end
       "measure_recovery", "program": begin
+      end
+      "older_during_walk", "multi_mispredict", "checkpoints_exhausted", "committed_base",
+      "flush_stages", "flush_reuse", "commit_gap", "stale_tag_reuse",
+      "conditional_target", "no_stall": begin
+        directed_knobs();
       end
       default: begin
         ebr_fail($sformatf("unknown test %s", name));
@@ -399,7 +432,8 @@ module ebr_tb;
       ebr_fail("+program needs the program source, built with EBR_FETCH_ISS");
       end_test();
 `endif
-    end else if (test_name == "measure_recovery") begin
+    end else if (directed_test(test_name) || test_name == "no_stall") begin
+      if (test_name == "no_stall") synthetic = new(knobs, seed * 64'h9E37_79B9 + 1);
       directed = new();
       source   = directed;
       reset_pc = ebr_fetch_directed::CODE_BASE;
@@ -426,9 +460,18 @@ module ebr_tb;
     rst_ni = 1'b1;
 
     case (test_name)
-      "measure_recovery": begin
-        run_measurements();
-      end
+      "measure_recovery":      run_measurements();
+      "older_during_walk":     test_older_during_walk();
+      "multi_mispredict":      test_multi_mispredict();
+      "checkpoints_exhausted": test_checkpoints_exhausted();
+      "committed_base":        test_committed_base();
+      "flush_stages":          test_flush_stages();
+      "flush_reuse":           test_flush_reuse();
+      "commit_gap":            test_commit_gap();
+      "stale_tag_reuse":       test_stale_tag_reuse();
+      "conditional_target":    test_conditional_target();
+      "no_stall":              test_no_stall();
+      "walk_latency":          test_walk_latency();
       "random_reset": begin
         fork
           reset_storm(300, 900);

@@ -178,8 +178,10 @@ class ebr_rob_entry;
   bit                                    result_mispredict;
   longint unsigned                       resolve_cycle;
   bit                                    squashed;
+  longint unsigned                       squash_cycle;
   longint unsigned                       stale_until;
   bit                                    stale_presented;
+  longint unsigned                       commit_cycle;
 
   function bit has_destination();
     return inst.destination_valid && inst.destination != 0;

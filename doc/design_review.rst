@@ -1,0 +1,131 @@
+.. ===========================================================================
+.. design_review.rst : review findings and the checks that cover them
+.. ===========================================================================
+
+=============================
+Eindhoven-BRU design review
+=============================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. A second reading of the plan added cases SR-1 to
+SR-4. The table gives each failing case, its severity, the fix, and the test
+or run that covers it. A test named here is a line of
+``dv/tests/regression.list`` unless it is marked as a checker assertion.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A checkpointed branch in slot 0 and a writer of another register in
+       slot 1. A speculative map updated in the same cycle makes the capture
+       store the new mapping, and a restore hands out a register that is
+       still in use.
+     - high
+     - The speculative map takes a group one cycle late and the capture lays
+       slots 0 to k over the map before the group.
+     - ``committed_base`` (checkpointed branch in every slot of its group, then a mispredict on it)
+   * - DR-2
+     - A branch flipped by an early recovery resolves against its new path
+       during its own walk, is found not older than the recovery in progress
+       and is dropped.
+     - high
+     - A mispredict on the branch of the recovery in progress is acted on
+       (older or equal wins) and restarts the restore from its base.
+     - pending (early recovery not built yet)
+   * - DR-3
+     - A flush while a mispredict is in R2, during a walk or while an event
+       is in E2 lets a kill, redirect or restore leave after the flush.
+     - high
+     - A flush cancels R1, R2, E1, E2, the kill and redirect being loaded and
+       the walk.
+     - ``flush_stages`` (flush in R1, R2, K, each walk cycle and the restore cycle), ``flush_storm``
+   * - DR-4
+     - Comparing by wrap bit first and index second picks the wrong oldest
+       tag across a wrap.
+     - high
+     - Equal wrap bits: the smaller index is older. Different wrap bits: the
+       larger index is older.
+     - ``multi_mispredict`` (every port order across tag and ROB wraps), ``older_during_walk``, ``random``
+   * - DR-5
+     - After a flush a stale covering pointer names a checkpoint of a
+       squashed branch, and a new branch with a reused tag restores from it.
+     - high
+     - Covering pointer with a valid bit, cleared at a flush and reloaded at
+       every recovery. Owner tag and valid bit per checkpoint, both checked
+       at restore.
+     - ``flush_reuse`` (flush, reuse of the old owner's tag value, then a mispredict)
+   * - DR-6
+     - An event squashed by an older mispredict still wins the select in its
+       R2 and discards the corrected path.
+     - medium
+     - The candidate carries its event's ROB index and is dropped when a kill
+       or flush squashed the event.
+     - not built yet
+   * - DR-7
+     - An early recovery squashes its own event and trains that as a match,
+       so wrong guesses raise the confidence.
+     - medium
+     - The causing record is kept out of squash training and is trained at
+       the marked branch's resolution.
+     - not built yet
+   * - DR-8
+     - Correct-path TLB events hold every record, and the wrong-path event
+       finds none and is dropped.
+     - medium
+     - Predict without a free record, training lost and counted. With every
+       record busy the oldest training write beats the lookup.
+     - not built yet
+   * - DR-9
+     - The mispredict-under-mispredict event carried the unresolved branch's
+       own ROB index, so it was always a false alarm.
+     - medium
+     - The event carries the ROB index, PC and history of the mispredict that
+       reached the threshold.
+     - not built yet
+   * - DR-10
+     - Output flops reset to their in-reset values, so the first cycle after
+       reset could accept nothing.
+     - medium
+     - Output flops reset to their after-reset values and one gate each
+       forces the in-reset values while the synchronized reset is low.
+     - ``random_reset`` (a full group in the first cycle after each reset), ``ebr_csr_tb`` (a register access in the first cycle after each reset)
+   * - SR-1
+     - A mispredicted branch commits one cycle after its result and a
+       younger wrong-path instruction traps or commits before the kill.
+     - high
+     - A branch resolved in cycle t and everything younger commit or trap no
+       earlier than t+3. The ROB model keeps the rule and a checker asserts
+       it.
+     - ``commit_gap``, and the commit assertion of ``ebr_boq_checker``
+   * - SR-2
+     - A late result of a squashed branch arrives after its tag was handed
+       out again and resolves the new branch.
+     - high
+     - Execute presents no result for a squashed tag later than one cycle
+       after its kill or flush. The execute model uses that window.
+     - ``stale_tag_reuse``, ``stale_results``
+   * - SR-3
+     - A second recovery of the same branch meets the end of its first
+       restore, so rename is either unblocked on the wrong path or never
+       unblocked.
+     - high
+     - A new recovery cancels any restore still due, restarts the restore
+       from its base and keeps rename blocked until the new restore.
+     - ``ebr_walker_tb`` (a new start in the cycle a restore is due, and a restart of the same branch), ``older_during_walk``
+   * - SR-4
+     - A conditional branch predicted not taken has no taken target, so an
+       early flip to taken redirects to the fall-through.
+     - medium
+     - The predicted target of a conditional branch is always its decoded
+       taken target, and the target is compared whenever both directions
+       are taken.
+     - ``conditional_target``
