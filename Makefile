@@ -39,6 +39,7 @@ include tools/flow.mk
 include tools/synth.mk
 include sw/regs.mk
 -include dv/fetch/programs.mk
+include dv/coverage/coverage.mk
 
 # ------------------------------------------------------------------------------
 # Lint waivers
@@ -71,6 +72,7 @@ help:
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make mutants  mutant rows whose unit tests run in CI"
 	@echo "make synth    synthesis and timing of the large build"
+	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: $(addprefix lint-,$(BUILDS))

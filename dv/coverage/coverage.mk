@@ -1,0 +1,44 @@
+# ==============================================================================
+# coverage.mk : line and branch coverage of the RTL
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+COVERAGE_DIR        ?= $(BUILD_DIR)/coverage
+COVERAGE_GOAL       ?= 90
+# The first line of each build and test, about 14 CPU minutes in all
+COVERAGE_LINES      ?= first
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+
+# The exclusions file must come before the sources, because the simulator
+# applies it only to files read after it. It turns off the line and branch
+# points of testbench code but not its cover properties.
+COVERAGE_COMPILE = $(subst {sources},--coverage-line --coverage-user \
+                   $(COVERAGE_EXCLUSIONS) {sources},$(VERILATOR_COMPILE))
+COVERAGE_RUN     = $(VERILATOR_RUN) \
+                   +verilator+coverage+file+{dir}/logs/coverage_{seed}.dat
+
+# ------------------------------------------------------------------------------
+# Target
+# ------------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
+	rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/cover_points \
+	  $(COVERAGE_DIR)/results.tsv
+	mkdir -p $(COVERAGE_DIR)
+	find $(COVERAGE_DIR) -name 'coverage_*.dat' -delete
+	status=0; \
+	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(COVERAGE_DIR) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
+	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  --results $(COVERAGE_DIR)/results.tsv \
+	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
+	  --simulator verilator --check '' --compile '$(COVERAGE_COMPILE)' \
+	  --run '$(COVERAGE_RUN)' --lines $(COVERAGE_LINES) || status=1; \
+	$(PYTHON) dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
+	  --build-dir $(COVERAGE_DIR) --unit-dir dv/unit --exclusions $(COVERAGE_EXCLUSIONS) \
+	  $(foreach build,$(BUILDS),--file-list rtl/$(build).f) \
+	  --goal $(COVERAGE_GOAL) || status=1; \
+	exit $$status
