@@ -176,6 +176,7 @@ package ebr_ref_model_pkg;
     int              index;
     model_distance_t distance;
     model_target_t   target;
+    bit              early_enable;
   } model_lookup_t;
 
   typedef enum int {
@@ -1247,7 +1248,7 @@ package ebr_ref_model_pkg;
         return;
       end
 
-      if (!(early_enable && stage.distance.valid &&
+      if (!(stage.early_enable && stage.distance.valid &&
             stage.distance.confidence >= CONFIDENCE_PREDICT)) begin
         return;
       end
@@ -1387,6 +1388,7 @@ package ebr_ref_model_pkg;
       lookup_next.valid       = 1'b1;
       lookup_next.taken       = taken;
       lookup_next.index       = index;
+      lookup_next.early_enable = early_enable;
       lookup_next.distance    = distance_table[index % DISTANCE_ENTRIES];
       lookup_next.target      = target_table[index % TARGET_ENTRIES];
     endfunction
