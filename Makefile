@@ -36,6 +36,7 @@ CHECKERS    := $(ISS_DEFINES) $(sort $(wildcard dv/checkers/*.sv))
 TESTBENCH   := -f dv/tb.f
 
 include tools/flow.mk
+include formal/formal.mk
 include tools/synth.mk
 include sw/regs.mk
 -include dv/fetch/programs.mk
@@ -73,6 +74,7 @@ help:
 	@echo "make mutants  mutant rows whose unit tests run in CI"
 	@echo "make synth    synthesis and timing of the large build"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
+	@echo "make formal   proofs on the formal build and their simulation run"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -93,7 +95,7 @@ $(ISS_OBJECT): $(ISS_SOURCES)
 	$(CC) -O2 -c $< -o $@
 endif
 
-test: regs-check $(ISS_OBJECT) $(if $(PROGRAMS),programs)
+test: regs-check formal-sim $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \

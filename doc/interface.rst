@@ -301,7 +301,8 @@ A flush in cycle *f* is the oldest recovery of all:
 * results presented in *f* and mispredicts in R2 in *f* are dropped, and
   no kill or redirect is loaded in *f*,
 * any walk or restore in progress is abandoned,
-* every tag is squashed at the end of *f*, and the next tag is unchanged,
+* every tag is squashed at the end of *f*, and the next tag is unchanged, so
+  a group presented in *f* hands out no tag,
 * every checkpoint is freed, the covering pointer becomes invalid and the
   replay counter is cleared.
 

@@ -1,0 +1,40 @@
+# ==============================================================================
+# formal.mk : branch-stream proofs and their simulation run
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+FORMAL_DIR        ?= $(BUILD_DIR)/formal
+FORMAL_TASKS      ?= oldest squash reuse restore progress
+FORMAL_JOBS       ?= 2
+FORMAL_SIM_SEEDS  ?= 1 2 3 4
+FORMAL_SIM_CYCLES ?= 20000
+
+FORMAL_SIM_SOURCES := -f rtl/formal.f +define+EBR_FORMAL_SIM +define+EBR_FORMAL_FAIR \
+                      formal/ebr_formal_tb.sv formal/ebr_formal_sim.sv
+
+# The simulator command comes from the tool include with its fields filled in.
+# The fetch model's C source belongs to the top-level testbench only.
+formal_sim_command = $(subst {sources},$(FORMAL_SIM_SOURCES),$(subst {top},ebr_formal_sim,$(subst \
+                     {dir},$(FORMAL_DIR)/sim,$(subst {seed},$(1),$(subst {dut},ebr_top,$(subst \
+                     {plusargs},+cycles=$(FORMAL_SIM_CYCLES),$(filter-out $(ISS_SOURCES),$(SIM_RUN))))))))
+
+# ------------------------------------------------------------------------------
+# Targets
+# ------------------------------------------------------------------------------
+.PHONY: formal formal-proofs formal-sim
+
+formal: formal-proofs formal-sim
+
+# Any failed, undecided or timed-out task gives a nonzero exit. The proof
+# file names its sources relative to its own folder, so it runs from there.
+formal-proofs:
+	mkdir -p $(FORMAL_DIR)
+	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
+	  ebr_formal.sby $(FORMAL_TASKS)
+
+formal-sim:
+	$(if $(SIM_RUN),,$(error formal-sim needs the simulator command SIM_RUN))
+	mkdir -p $(FORMAL_DIR)/sim
+	$(foreach seed,$(FORMAL_SIM_SEEDS),$(call formal_sim_command,$(seed)) &&) true
