@@ -29,8 +29,11 @@ class Line:
 
     def name(self):
         label = f"{self.build} {self.test} {self.seed}"
-        if self.extra:
-            label += " " + Path(self.extra.split()[0].split("=", 1)[-1]).stem
+        # a plusarg naming a file (a program) tells lines of one seed apart
+        for plusarg in self.extra.split():
+            value = plusarg.split("=", 1)[-1]
+            if "/" in value:
+                return label + " " + Path(value).stem
         return label
 
 
