@@ -11,4 +11,5 @@ rtl/resolve/ebr_resolve.sv
 rtl/frontend/ebr_frontend_repair.sv
 rtl/csr/ebr_csr.sv
 rtl/collector/ebr_event_collector.sv
+rtl/early/ebr_early_recovery.sv
 rtl/top/ebr_top.sv

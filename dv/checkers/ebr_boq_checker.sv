@@ -133,7 +133,8 @@ module ebr_boq_checker
         end
       end
       if (resolve_recovery_r2.valid) begin
-        shadow_state[resolve_recovery_r2.tag.index] <= STATE_RESOLVED;
+        shadow_state[resolve_recovery_r2.tag.index] <= resolve_recovery_r2.early ? STATE_MARKED
+                                                                               : STATE_RESOLVED;
       end
       for (int slot = 0; slot < WIDTH; slot++) begin
         if (slot_allocate[slot]) begin
@@ -148,6 +149,9 @@ module ebr_boq_checker
     if (resolve_recovery_r2.valid) begin
       shadow_record[resolve_recovery_r2.tag.index].current_taken  <= resolve_recovery_r2.taken;
       shadow_record[resolve_recovery_r2.tag.index].current_target <= resolve_recovery_r2.target;
+      if (resolve_recovery_r2.early) begin
+        shadow_record[resolve_recovery_r2.tag.index].record <= resolve_recovery_r2.record;
+      end
     end
     for (int slot = 0; slot < WIDTH; slot++) begin
       if (slot_allocate[slot]) begin

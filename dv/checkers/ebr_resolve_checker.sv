@@ -22,7 +22,11 @@ module ebr_resolve_checker
   input kill_t                         resolve_kill_q,
   input logic           [PORTS-1:0]    resolve_winner_onehot_r2,
   input logic                          resolve_checkpoint_read_r2,
-  input cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2
+  input cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
+  input early_candidate_t              early_resolve_candidate_q,
+  input branch_record_t                boq_resolve_early_record_r2,
+  input branch_state_e                 boq_resolve_early_state_r2,
+  input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1
 );
 
   // ==========================================================================
@@ -94,6 +98,13 @@ module ebr_resolve_checker
   logic                   model_recovery;
   tag_mask_t              model_mask;
 
+  // Early candidate, the leaf after the ports
+  logic                   model_early_kept;
+  logic                   model_early_wins;
+  int unsigned            model_early_slot;
+  logic                   model_slot_free;
+  tag_t                   model_winner_tag;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       model_valid_q <= '0;
@@ -128,11 +139,41 @@ module ebr_resolve_checker
         model_found = 1'b1;
       end
     end
-    model_recovery = model_found && !rob_flush;
+    // The candidate needs a port slot without a registered mispredict
+    model_slot_free  = 1'b0;
+    model_early_slot = 0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      if (!model_valid_q[port]) begin
+        model_slot_free  = 1'b1;
+        model_early_slot = port;
+      end
+    end
+
+    model_early_kept = early_resolve_candidate_q.valid && model_slot_free
+                    && boq_live_q[early_resolve_candidate_q.tag.index]
+                    && boq_resolve_early_state_r2 == STATE_UNRESOLVED
+                    && !(walker_block_q && model_progress_valid_q
+                         && strictly_younger(early_resolve_candidate_q.tag, model_progress_tag_q));
+    for (int port = 0; port < PORTS; port++) begin
+      if (execute_resolve_result_r1[port].valid
+          && execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag) begin
+        model_early_kept = 1'b0;
+      end
+      if (model_eligible[port]
+          && rob_older(model_rob_q[port], early_resolve_candidate_q.event_rob)) begin
+        model_early_kept = 1'b0;
+      end
+    end
+
+    model_early_wins = model_early_kept
+                    && (!model_found
+                        || strictly_younger(model_tag_q[model_best], early_resolve_candidate_q.tag));
+    model_winner_tag = model_early_wins ? early_resolve_candidate_q.tag : model_tag_q[model_best];
+    model_recovery   = (model_found || model_early_kept) && !rob_flush;
 
     for (int index = 0; index < TAGS; index++) begin
       model_mask[index] = head_distance(index, boq_head_q.index)
-                        > head_distance(int'(model_tag_q[model_best].index), boq_head_q.index);
+                        > head_distance(int'(model_winner_tag.index), boq_head_q.index);
     end
   end
 
@@ -144,7 +185,7 @@ module ebr_resolve_checker
       model_progress_valid_q <= 1'b0;
     end else if (model_recovery) begin
       model_progress_valid_q <= 1'b1;
-      model_progress_tag_q   <= model_tag_q[model_best];
+      model_progress_tag_q   <= model_winner_tag;
     end
   end
 
@@ -216,24 +257,50 @@ module ebr_resolve_checker
 
   a_winner_oldest : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    model_recovery |-> (resolve_recovery_r2.tag == model_tag_q[model_best])
-                    && (resolve_boq_winner_r2 == model_tag_q[model_best])
-  ) else $error("winner %0h, oldest candidate %0h",
-                $sampled(resolve_recovery_r2.tag), $sampled(model_tag_q[model_best]));
+    model_recovery |-> (resolve_recovery_r2.tag == model_winner_tag)
+                    && (resolve_boq_winner_r2 == model_winner_tag)
+                    && (resolve_recovery_r2.early == model_early_wins)
+  ) else $error("winner %0h early %b, oldest candidate %0h early %b",
+                $sampled(resolve_recovery_r2.tag), $sampled(resolve_recovery_r2.early),
+                $sampled(model_winner_tag), $sampled(model_early_wins));
 
   a_winner_payload : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    model_recovery |-> (resolve_recovery_r2.rob == model_rob_q[model_best])
-                    && (resolve_recovery_r2.taken == model_taken_q[model_best])
-                    && (resolve_recovery_r2.target == model_target_q[model_best])
-                    && (resolve_recovery_r2.covering == model_covering_q[model_best])
+    model_recovery && !model_early_wins
+    |-> (resolve_recovery_r2.rob == model_rob_q[model_best])
+     && (resolve_recovery_r2.taken == model_taken_q[model_best])
+     && (resolve_recovery_r2.target == model_target_q[model_best])
+     && (resolve_recovery_r2.covering == model_covering_q[model_best])
+  );
+
+  a_early_payload : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    model_recovery && model_early_wins
+    |-> (resolve_recovery_r2.rob == boq_resolve_early_record_r2.rob)
+     && (resolve_recovery_r2.taken == early_resolve_candidate_q.taken)
+     && (resolve_recovery_r2.target == early_resolve_candidate_q.target)
+     && (resolve_recovery_r2.covering == boq_resolve_early_record_r2.covering)
+     && (resolve_recovery_r2.record == early_resolve_candidate_q.record)
   );
 
   a_winner_onehot : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    model_recovery |-> resolve_winner_onehot_r2 == (PORTS'(1) << model_best)
+    model_recovery |-> resolve_winner_onehot_r2
+                       == (PORTS'(1) << (model_early_wins ? model_early_slot : model_best))
   ) else $error("winner ports %b, oldest on port %0d",
                 $sampled(resolve_winner_onehot_r2), $sampled(model_best));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_marked
+    a_marked_result : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_early_marked_r1[port].valid
+        == (intake_model[port] && boq_resolve_state_r1[port] == STATE_MARKED)
+      && (!resolve_early_marked_r1[port].valid
+          || (resolve_early_marked_r1[port].correct == !mispredict_model[port]
+              && resolve_early_marked_r1[port].tag == execute_resolve_result_r1[port].tag
+              && resolve_early_marked_r1[port].record == boq_resolve_record_r1[port].record))
+    ) else $error("marked result on port %0d differs", port);
+  end
 
   a_read_with_recovery : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -265,7 +332,7 @@ module ebr_resolve_checker
                                && resolve_kill_q.tag == $past(resolve_recovery_r2.tag)
                                && resolve_kill_q.rob == $past(resolve_recovery_r2.rob)
                                && resolve_kill_q.squash_mask == $past(resolve_recovery_r2.squash_mask)
-                               && !resolve_kill_q.early
+                               && resolve_kill_q.early == $past(resolve_recovery_r2.early)
   );
 
   a_kill_only_after_recovery : assert property (
@@ -275,7 +342,7 @@ module ebr_resolve_checker
 
   a_kill_after_result : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    resolve_kill_q.valid |-> kill_result_match
+    resolve_kill_q.valid && !resolve_kill_q.early |-> kill_result_match
   ) else $error("kill of tag %0h without its result two cycles before",
                 $sampled(resolve_kill_q.tag));
 
@@ -308,5 +375,9 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .resolve_kill_q                (resolve_kill_q),
   .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
   .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
-  .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2)
+  .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+  .early_resolve_candidate_q     (early_resolve_candidate_q),
+  .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
+  .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),
+  .resolve_early_marked_r1       (resolve_early_marked_r1)
 );

@@ -22,11 +22,21 @@ module ebr_boq
 
   // Resolution reads
   input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
+  input  logic           [PORTS-1:0]        execute_boq_valid_r1,
   output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
   output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
   input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,
   input  tag_t                              resolve_boq_winner_r2,
   output branch_record_t                    boq_resolve_record_r2,
+
+  // Early-recovery reads
+  input  tag_t                              early_boq_tag_e2,
+  output branch_record_t                    boq_early_record_e2,
+  output branch_state_e                     boq_early_state_e2,
+  input  tag_t                              resolve_boq_early_tag_r2,
+  output branch_record_t                    boq_resolve_early_record_r2,
+  output branch_state_e                     boq_resolve_early_state_r2,
+  output branch_position_t                  boq_oldest_unresolved_q,
 
   // Recovery, commit and flush
   input  recovery_t                         resolve_recovery_r2,
@@ -285,6 +295,8 @@ module ebr_boq
       for (int entry = 0; entry < TAGS; entry++) begin
         if (entry_allocate_a[entry]) begin
           state_q[entry] <= STATE_UNRESOLVED;
+        end else if (entry_winner_r2[entry] && resolve_recovery_r2.early) begin
+          state_q[entry] <= STATE_MARKED;
         end else if (entry_resolved_r1[entry] || entry_winner_r2[entry]) begin
           state_q[entry] <= STATE_RESOLVED;
         end
@@ -302,6 +314,9 @@ module ebr_boq
       end else if (entry_winner_r2[entry]) begin
         record_q[entry].current_taken  <= resolve_recovery_r2.taken;
         record_q[entry].current_target <= resolve_recovery_r2.target;
+        if (resolve_recovery_r2.early) begin
+          record_q[entry].record <= resolve_recovery_r2.record;
+        end
       end
     end
   end
@@ -323,5 +338,138 @@ module ebr_boq
   end
 
   assign boq_resolve_record_r2 = record_q[read_entry(resolve_boq_winner_r2.index)];
+
+  assign boq_early_record_e2         = record_q[read_entry(early_boq_tag_e2.index)];
+  assign boq_early_state_e2          = state_q[read_entry(early_boq_tag_e2.index)];
+  assign boq_resolve_early_record_r2 = record_q[read_entry(resolve_boq_early_tag_r2.index)];
+  assign boq_resolve_early_state_r2  = state_q[read_entry(resolve_boq_early_tag_r2.index)];
+
+  // ==========================================================================
+  // Oldest unresolved branch
+  // ==========================================================================
+  // The search runs on the state after this edge without the squash, which
+  // comes late from the oldest select. A squash can only remove the found
+  // branch when it is younger than the winner, and then every older branch
+  // is resolved, so one compare with the winner corrects the result.
+  // Raw result tags stand in for the kept ones and commits are left out,
+  // which keeps the queue reads off this path: a dropped result or a
+  // committed branch never names a pending entry. The group's branches are
+  // younger than every live one, so they are looked at only when no live
+  // branch is pending, and then the first of them sits at the tail.
+  tag_mask_t        pending_next;
+  tag_mask_t        upper_pending;
+  tag_mask_t        lower_pending;
+  tag_mask_t        upper_first;
+  tag_mask_t        lower_first;
+  tag_mask_t        oldest_onehot;
+  logic             upper_found;
+  logic [TAG_INDEX_W-1:0] oldest_index;
+  rob_t             oldest_rob;
+  branch_position_t oldest_next;
+  logic             oldest_squashed;
+  logic             group_branch_found;
+  rob_t             group_branch_rob;
+
+  // Every tag index is checked against the results, valid or not, so the
+  // valid bits join last.
+  always_comb begin
+    for (int entry = 0; entry < TAGS; entry++) begin
+      logic resolving;
+      resolving = 1'b0;
+      for (int port = 0; port < PORTS; port++) begin
+        resolving |= execute_boq_valid_r1[port]
+                   & (resolve_boq_tag_r1[port].index == TAG_INDEX_W'(entry));
+      end
+      pending_next[entry] = live_q[entry] & (state_q[entry] != STATE_RESOLVED) & ~resolving;
+      upper_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) >= head_q.index);
+      lower_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) < head_q.index);
+    end
+  end
+
+  // Lowest set bit of each half, by groups of eight, so no carry chain
+  // runs along the 128 entries
+  function automatic tag_mask_t lowest_set(input tag_mask_t bits);
+    localparam int unsigned GROUP  = 8;
+    localparam int unsigned GROUPS = (TAGS + GROUP - 1) / GROUP;
+    logic [GROUPS-1:0] group_any;
+    logic              group_before;
+    logic              bit_before;
+    tag_mask_t         first;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = 1'b0;
+      for (int offset = 0; offset < GROUP; offset++) begin
+        if (group * GROUP + offset < TAGS) begin
+          group_any[group] |= bits[group*GROUP+offset];
+        end
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      group_before = 1'b0;
+      for (int lower = 0; lower < group; lower++) begin
+        group_before |= group_any[lower];
+      end
+      bit_before = 1'b0;
+      for (int offset = 0; offset < GROUP; offset++) begin
+        if (group * GROUP + offset < TAGS) begin
+          first[group*GROUP+offset] = bits[group*GROUP+offset] & ~group_before & ~bit_before;
+          bit_before |= bits[group*GROUP+offset];
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  assign upper_first   = lowest_set(upper_pending);
+  assign lower_first   = lowest_set(lower_pending);
+  assign upper_found   = |upper_pending;
+  assign oldest_onehot = upper_found ? upper_first : lower_first;
+
+  always_comb begin
+    oldest_index = '0;
+    oldest_rob   = '0;
+    for (int entry = 0; entry < TAGS; entry++) begin
+      if (oldest_onehot[entry]) begin
+        oldest_index |= TAG_INDEX_W'(entry);
+        oldest_rob   |= record_q[entry].rob;
+      end
+    end
+  end
+
+  always_comb begin
+    group_branch_found = 1'b0;
+    group_branch_rob   = '0;
+    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
+      if (slot_allocate_a[slot]) begin
+        group_branch_found = 1'b1;
+        group_branch_rob   = rename_boq_group_a.slot[slot].rob;
+      end
+    end
+  end
+
+  always_comb begin
+    if (|pending_next) begin
+      oldest_next.valid     = 1'b1;
+      oldest_next.tag.index = oldest_index;
+      oldest_next.tag.wrap  = upper_found ? head_q.wrap : ~head_q.wrap;
+      oldest_next.rob       = oldest_rob;
+    end else begin
+      oldest_next.valid = group_branch_found;
+      oldest_next.tag   = tail_q;
+      oldest_next.rob   = group_branch_rob;
+    end
+  end
+
+  assign oldest_squashed = resolve_recovery_r2.valid
+                         & tag_older(resolve_recovery_r2.tag, oldest_next.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boq_oldest_unresolved_q <= '0;
+    end else begin
+      boq_oldest_unresolved_q.valid <= oldest_next.valid & ~oldest_squashed & ~rob_flush;
+      boq_oldest_unresolved_q.tag   <= oldest_next.tag;
+      boq_oldest_unresolved_q.rob   <= oldest_next.rob;
+    end
+  end
 
 endmodule : ebr_boq

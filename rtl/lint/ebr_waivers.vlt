@@ -13,9 +13,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/config/*"
 // Shared widths are declared once for every unit, not all of which use each
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ebr_pkg.sv"
 
-// Event collector and register block are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*core_ebr_event_i*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebr_top.sv" -match "*csr_ebr_request_i*"
 
 // Synchronizer stages are reset asynchronously and shift a constant in
 lint_off -rule SYNCASYNCNET -file "*rtl/common/ebr_reset_sync.sv"

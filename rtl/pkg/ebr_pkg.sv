@@ -311,7 +311,7 @@ package ebr_pkg;
     logic                     restore_checkpoint;
     logic                     walk;
     logic                     early_recovery;
-    logic                     early_confirmed;
+    logic [EVENT_COUNT_W-1:0] early_confirmed;
     logic                     early_undone;
     logic                     false_alarm;
     logic [EVENT_COUNT_W-1:0] events_dropped;

@@ -21,6 +21,13 @@ module ebr_resolve
   input  tag_t                          boq_head_q,
   output tag_t                          resolve_boq_winner_r2,
 
+  // Early recovery
+  input  early_candidate_t              early_resolve_candidate_q,
+  output tag_t                          resolve_boq_early_tag_r2,
+  input  branch_record_t                boq_resolve_early_record_r2,
+  input  branch_state_e                 boq_resolve_early_state_r2,
+  output marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
+
   // Walker and commit
   input  logic                          walker_block_q,
   input  logic                          rob_flush,
@@ -84,6 +91,19 @@ module ebr_resolve
 
   assign resolve_boq_resolved_r1 = intake_r1;
 
+  // Results of marked branches, checked against the new path
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      resolve_early_marked_r1[port].valid   = intake_r1[port]
+                                            & (boq_resolve_state_r1[port] == STATE_MARKED);
+      resolve_early_marked_r1[port].record  = boq_resolve_record_r1[port].record;
+      resolve_early_marked_r1[port].tag     = execute_resolve_result_r1[port].tag;
+      resolve_early_marked_r1[port].correct = ~mispredict_r1[port];
+      resolve_early_marked_r1[port].kind    = boq_resolve_record_r1[port].kind;
+      resolve_early_marked_r1[port].target  = execute_resolve_result_r1[port].target;
+    end
+  end
+
   // ==========================================================================
   // R2 candidate registers
   // ==========================================================================
@@ -132,6 +152,72 @@ module ebr_resolve
   end
 
   // ==========================================================================
+  // R2: early candidate
+  // ==========================================================================
+  // The candidate takes the lowest port slot that holds no mispredict, so the
+  // per-port restore read and redirect adders serve it unchanged. With every
+  // slot full it is dropped, which only delays the recovery to resolution.
+  logic             early_result_r2;
+  logic             early_evidence_squashed_r2;
+  logic [PORTS-1:0] early_slot_r2;
+  logic             early_kept_r2;
+  candidate_t       early_leaf_r2;
+
+  assign resolve_boq_early_tag_r2 = early_resolve_candidate_q.tag;
+
+  always_comb begin
+    early_slot_r2 = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      if (!candidate_valid_q[port]) begin
+        early_slot_r2 = PORTS'(1) << port;
+      end
+    end
+  end
+
+  always_comb begin
+    early_result_r2            = 1'b0;
+    early_evidence_squashed_r2 = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      early_result_r2 |= execute_resolve_result_r1[port].valid
+                       & (execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag);
+      early_evidence_squashed_r2 |= eligible_r2[port]
+                                  & rob_older(candidate_q[port].rob,
+                                              early_resolve_candidate_q.event_rob);
+    end
+  end
+
+  assign early_kept_r2 = early_resolve_candidate_q.valid
+                       & (early_slot_r2 != '0)
+                       & boq_live_q[early_resolve_candidate_q.tag.index]
+                       & (boq_resolve_early_state_r2 == STATE_UNRESOLVED)
+                       & ~early_result_r2
+                       & ~early_evidence_squashed_r2
+                       & ~(walker_block_q
+                         & progress_valid_q
+                         & tag_older(progress_tag_q, early_resolve_candidate_q.tag));
+
+  always_comb begin
+    early_leaf_r2.tag        = early_resolve_candidate_q.tag;
+    early_leaf_r2.rob        = boq_resolve_early_record_r2.rob;
+    early_leaf_r2.covering   = boq_resolve_early_record_r2.covering;
+    early_leaf_r2.taken      = early_resolve_candidate_q.taken;
+    early_leaf_r2.target     = early_resolve_candidate_q.target;
+    early_leaf_r2.pc         = boq_resolve_early_record_r2.pc;
+    early_leaf_r2.compressed = boq_resolve_early_record_r2.compressed;
+  end
+
+  // Leaves of the select: each port slot holds its mispredict or the candidate
+  candidate_t [PORTS-1:0] leaf_r2;
+  logic       [PORTS-1:0] leaf_eligible_r2;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      leaf_r2[port]          = early_slot_r2[port] ? early_leaf_r2 : candidate_q[port];
+      leaf_eligible_r2[port] = eligible_r2[port] | (early_slot_r2[port] & early_kept_r2);
+    end
+  end
+
+  // ==========================================================================
   // R2: oldest select
   // ==========================================================================
   // Every pair of candidates is compared straight from the registers, in
@@ -144,9 +230,9 @@ module ebr_resolve
     for (int port = 0; port < PORTS; port++) begin
       for (int other = 0; other < PORTS; other++) begin
         if (other < port) begin
-          beats_r2[port][other] = tag_older(candidate_q[port].tag, candidate_q[other].tag);
+          beats_r2[port][other] = tag_older(leaf_r2[port].tag, leaf_r2[other].tag);
         end else if (other > port) begin
-          beats_r2[port][other] = ~tag_older(candidate_q[other].tag, candidate_q[port].tag);
+          beats_r2[port][other] = ~tag_older(leaf_r2[other].tag, leaf_r2[port].tag);
         end else begin
           beats_r2[port][other] = 1'b1;
         end
@@ -156,9 +242,9 @@ module ebr_resolve
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      winner_onehot_r2[port] = eligible_r2[port];
+      winner_onehot_r2[port] = leaf_eligible_r2[port];
       for (int other = 0; other < PORTS; other++) begin
-        winner_onehot_r2[port] &= ~eligible_r2[other] | beats_r2[port][other];
+        winner_onehot_r2[port] &= ~leaf_eligible_r2[other] | beats_r2[port][other];
       end
     end
   end
@@ -168,6 +254,7 @@ module ebr_resolve
   // ==========================================================================
   candidate_t winner_r2;
   logic       winner_valid_r2;
+  logic       winner_early_r2;
   tag_t       winner_tag_r2;
   rob_t       winner_rob_r2;
   logic       winner_taken_r2;
@@ -176,11 +263,12 @@ module ebr_resolve
   always_comb begin
     winner_r2 = '0;
     for (int port = 0; port < PORTS; port++) begin
-      winner_r2 |= candidate_q[port] & {$bits(candidate_t){winner_onehot_r2[port]}};
+      winner_r2 |= leaf_r2[port] & {$bits(candidate_t){winner_onehot_r2[port]}};
     end
   end
 
-  assign winner_valid_r2       = |eligible_r2;
+  assign winner_valid_r2       = |leaf_eligible_r2;
+  assign winner_early_r2       = |(winner_onehot_r2 & early_slot_r2);
   assign winner_tag_r2         = winner_r2.tag;
   assign winner_rob_r2         = winner_r2.rob;
   assign winner_taken_r2       = winner_r2.taken;
@@ -220,8 +308,8 @@ module ebr_resolve
     resolve_recovery_r2.squash_mask = squash_mask_r2;
     resolve_recovery_r2.taken       = winner_taken_r2;
     resolve_recovery_r2.target      = winner_target_r2;
-    resolve_recovery_r2.early       = 1'b0;
-    resolve_recovery_r2.record      = '0;
+    resolve_recovery_r2.early       = winner_early_r2;
+    resolve_recovery_r2.record      = early_resolve_candidate_q.record;
   end
 
   // ==========================================================================
@@ -231,13 +319,13 @@ module ebr_resolve
   // winner is known, and the address is picked by the one-hot winner. The
   // redirect adds each candidate's instruction length alongside the select.
   assign resolve_winner_onehot_r2   = winner_onehot_r2;
-  assign resolve_checkpoint_read_r2 = |candidate_valid_q;
+  assign resolve_checkpoint_read_r2 = (|candidate_valid_q) | early_resolve_candidate_q.valid;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      resolve_checkpoint_covering_r2[port] = candidate_q[port].covering;
-      resolve_frontend_pc_r2[port]         = candidate_q[port].pc;
-      resolve_frontend_compressed_r2[port] = candidate_q[port].compressed;
+      resolve_checkpoint_covering_r2[port] = leaf_r2[port].covering;
+      resolve_frontend_pc_r2[port]         = leaf_r2[port].pc;
+      resolve_frontend_compressed_r2[port] = leaf_r2[port].compressed;
     end
   end
 
@@ -275,7 +363,7 @@ module ebr_resolve
         resolve_kill_q.tag         <= winner_tag_r2;
         resolve_kill_q.rob         <= winner_rob_r2;
         resolve_kill_q.squash_mask <= squash_mask_r2;
-        resolve_kill_q.early       <= 1'b0;
+        resolve_kill_q.early       <= winner_early_r2;
       end
     end
   end

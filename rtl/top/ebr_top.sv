@@ -79,6 +79,32 @@ module ebr_top
   logic                           walker_block_q;
 
   redirect_t                      frontend_redirect_q;
+  logic           [PORTS-1:0]     execute_valid_r1;
+
+  collector_config_t              csr_config_q;
+  branch_position_t               boq_oldest_unresolved_q;
+  accepted_event_t                collector_early_event_e1;
+  logic                           collector_csr_false_alarm_e1;
+  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_e1;
+
+  rob_t                           walker_early_rob_head_q;
+  rob_t                           early_walker_rob_e2;
+  log_entry_t                     walker_early_entry_e2;
+  tag_t                           early_boq_tag_e2;
+  branch_record_t                 boq_early_record_e2;
+  branch_state_e                  boq_early_state_e2;
+  tag_t                           resolve_boq_early_tag_r2;
+  branch_record_t                 boq_resolve_early_record_r2;
+  branch_state_e                  boq_resolve_early_state_r2;
+  marked_resolution_t [PORTS-1:0] resolve_early_marked_r1;
+  early_candidate_t               early_resolve_candidate_q;
+  logic                           early_csr_no_record_e2;
+
+  logic                           walker_csr_restore_k;
+  logic                           walker_csr_walk_k;
+  logic                           csr_ready_q;
+  csr_response_t                  csr_response_q;
+  statistics_t                    unit_csr_statistics;
 
   // ==========================================================================
   // Intake gating
@@ -94,6 +120,12 @@ module ebr_top
 
   assign rob_flush = rob_ebr_commit_i.flush;
 
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      execute_valid_r1[port] = execute_ebr_result_i[port].valid;
+    end
+  end
+
   // ==========================================================================
   // Branch order queue
   // ==========================================================================
@@ -108,11 +140,19 @@ module ebr_top
     .boq_head_q                 (boq_head_q),
     .boq_live_q                 (boq_live_q),
     .resolve_boq_tag_r1         (resolve_boq_tag_r1),
+    .execute_boq_valid_r1       (execute_valid_r1),
     .boq_resolve_record_r1      (boq_resolve_record_r1),
     .boq_resolve_state_r1       (boq_resolve_state_r1),
     .resolve_boq_resolved_r1    (resolve_boq_resolved_r1),
     .resolve_boq_winner_r2      (resolve_boq_winner_r2),
     .boq_resolve_record_r2      (boq_resolve_record_r2),
+    .early_boq_tag_e2           (early_boq_tag_e2),
+    .boq_early_record_e2        (boq_early_record_e2),
+    .boq_early_state_e2         (boq_early_state_e2),
+    .resolve_boq_early_tag_r2   (resolve_boq_early_tag_r2),
+    .boq_resolve_early_record_r2(boq_resolve_early_record_r2),
+    .boq_resolve_early_state_r2 (boq_resolve_early_state_r2),
+    .boq_oldest_unresolved_q    (boq_oldest_unresolved_q),
     .resolve_recovery_r2        (resolve_recovery_r2),
     .walker_boq_commit_branches (walker_boq_commit_branches),
     .rob_flush                  (rob_flush)
@@ -152,8 +192,13 @@ module ebr_top
     .resolve_recovery_r2        (resolve_recovery_r2),
     .checkpoint_walker_hit_k    (checkpoint_walker_hit_k),
     .checkpoint_walker_data_k   (checkpoint_walker_data_k),
+    .early_walker_rob_e2        (early_walker_rob_e2),
+    .walker_early_entry_e2      (walker_early_entry_e2),
+    .walker_early_rob_head_q    (walker_early_rob_head_q),
     .walker_restore_q           (walker_restore_q),
-    .walker_block_q             (walker_block_q)
+    .walker_block_q             (walker_block_q),
+    .walker_csr_restore_k       (walker_csr_restore_k),
+    .walker_csr_walk_k          (walker_csr_walk_k)
   );
 
   // ==========================================================================
@@ -170,6 +215,11 @@ module ebr_top
     .boq_live_q                    (boq_live_q),
     .boq_head_q                    (boq_head_q),
     .resolve_boq_winner_r2         (resolve_boq_winner_r2),
+    .early_resolve_candidate_q     (early_resolve_candidate_q),
+    .resolve_boq_early_tag_r2      (resolve_boq_early_tag_r2),
+    .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
+    .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),
+    .resolve_early_marked_r1       (resolve_early_marked_r1),
     .walker_block_q                (walker_block_q),
     .rob_flush                     (rob_flush),
     .resolve_recovery_r2           (resolve_recovery_r2),
@@ -196,6 +246,114 @@ module ebr_top
   );
 
   // ==========================================================================
+  // Wrong-path event collector
+  // ==========================================================================
+  ebr_event_collector u_event_collector (
+    .clk_i                        (clk_i),
+    .rst_ni                       (rst_sync_n),
+    .core_collector_event_e1      (core_ebr_event_i),
+    .csr_collector_config_q       (csr_config_q),
+    .boq_oldest_unresolved_q      (boq_oldest_unresolved_q),
+    .resolve_recovery_r2          (resolve_recovery_r2),
+    .boq_resolve_record_r2        (boq_resolve_record_r2),
+    .rob_flush                    (rob_flush),
+    .collector_early_event_e1     (collector_early_event_e1),
+    .collector_csr_false_alarm_e1 (collector_csr_false_alarm_e1),
+    .collector_csr_dropped_e1     (collector_csr_dropped_e1)
+  );
+
+  // ==========================================================================
+  // Early-recovery control
+  // ==========================================================================
+  ebr_early_recovery u_early_recovery (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_sync_n),
+    .collector_early_event_e1  (collector_early_event_e1),
+    .csr_early_config_q        (csr_config_q),
+    .walker_early_rob_head_q   (walker_early_rob_head_q),
+    .early_walker_rob_e2       (early_walker_rob_e2),
+    .walker_early_entry_e2     (walker_early_entry_e2),
+    .early_boq_tag_e2          (early_boq_tag_e2),
+    .boq_early_record_e2       (boq_early_record_e2),
+    .boq_early_state_e2        (boq_early_state_e2),
+    .boq_live_q                (boq_live_q),
+    .boq_resolve_record_r2     (boq_resolve_record_r2),
+    .resolve_recovery_r2       (resolve_recovery_r2),
+    .resolve_early_marked_r1   (resolve_early_marked_r1),
+    .rob_flush                 (rob_flush),
+    .early_resolve_candidate_q (early_resolve_candidate_q),
+    .early_csr_no_record_e2    (early_csr_no_record_e2)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  // A marked branch whose result missed its new path in R1 is undone when its
+  // own recovery wins R2 in the next cycle.
+  logic [PORTS-1:0] marked_wrong_q;
+  tag_t [PORTS-1:0] marked_tag_q;
+  logic             undone_r2;
+  logic [EVENT_COUNT_W-1:0] confirmed_r1;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      marked_wrong_q <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        marked_wrong_q[port] <= resolve_early_marked_r1[port].valid &
+                                ~resolve_early_marked_r1[port].correct;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < PORTS; port++) begin
+      marked_tag_q[port] <= resolve_early_marked_r1[port].tag;
+    end
+  end
+
+  always_comb begin
+    undone_r2    = 1'b0;
+    confirmed_r1 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (marked_wrong_q[port] && (marked_tag_q[port] == resolve_recovery_r2.tag)) begin
+        undone_r2 = 1'b1;
+      end
+      if (resolve_early_marked_r1[port].valid && resolve_early_marked_r1[port].correct &&
+          !(resolve_recovery_r2.valid &&
+            resolve_recovery_r2.squash_mask[resolve_early_marked_r1[port].tag.index])) begin
+        confirmed_r1 = confirmed_r1 + EVENT_COUNT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    unit_csr_statistics.mispredict         = resolve_recovery_r2.valid & ~resolve_recovery_r2.early;
+    unit_csr_statistics.restore_checkpoint = walker_csr_restore_k;
+    unit_csr_statistics.walk               = walker_csr_walk_k;
+    unit_csr_statistics.early_recovery     = resolve_recovery_r2.valid & resolve_recovery_r2.early;
+    unit_csr_statistics.early_confirmed    = confirmed_r1;
+    unit_csr_statistics.early_undone       = resolve_recovery_r2.valid &
+                                             ~resolve_recovery_r2.early & undone_r2;
+    unit_csr_statistics.false_alarm        = collector_csr_false_alarm_e1;
+    unit_csr_statistics.events_dropped     = collector_csr_dropped_e1;
+    unit_csr_statistics.record_unavailable = early_csr_no_record_e2;
+  end
+
+  // ==========================================================================
+  // Register block
+  // ==========================================================================
+  ebr_csr u_csr (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_sync_n),
+    .csr_ebr_request_i  (csr_ebr_request_i),
+    .csr_ready_q        (csr_ready_q),
+    .csr_response_q     (csr_response_q),
+    .csr_config_q       (csr_config_q),
+    .unit_csr_statistics(unit_csr_statistics)
+  );
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   // Output flops hold their after-reset values; one gate each forces the
@@ -212,8 +370,10 @@ module ebr_top
     ebr_fetch_redirect_o.valid = frontend_redirect_q.valid & rst_sync_n;
   end
 
-  // Register block not built yet: no request is accepted
-  assign ebr_csr_ready_o    = 1'b0;
-  assign ebr_csr_response_o = '0;
+  assign ebr_csr_ready_o = csr_ready_q & rst_sync_n;
+  always_comb begin
+    ebr_csr_response_o       = csr_response_q;
+    ebr_csr_response_o.valid = csr_response_q.valid & rst_sync_n;
+  end
 
 endmodule : ebr_top

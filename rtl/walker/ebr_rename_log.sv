@@ -24,6 +24,10 @@ module ebr_rename_log
   input  logic [ROB_INDEX_W-1:0]     walker_log_start,
   output log_entry_t [WIDTH-1:0]     log_walker_entry,
 
+  // Early-recovery read port
+  input  logic [ROB_INDEX_W-1:0]     early_log_index_e2,
+  output log_entry_t                 log_early_entry_e2,
+
   // Committed state
   output rob_t                       log_walker_rob_head_q,
   output rename_map_t                log_walker_committed_map_q,
@@ -89,6 +93,7 @@ module ebr_rename_log
   // per port instead of inferring a memory.
   log_entry_t [WIDTH-1:0] walk_bank_entry;
   log_entry_t [WIDTH-1:0] commit_bank_entry;
+  log_entry_t [WIDTH-1:0] early_bank_entry;
   log_entry_t [WIDTH-1:0] commit_entry;
 
   for (genvar bank = 0; bank < WIDTH; bank++) begin : g_bank
@@ -116,7 +121,10 @@ module ebr_rename_log
 
     assign walk_bank_entry[bank]   = rows_q[walk_row];
     assign commit_bank_entry[bank] = rows_q[commit_row];
+    assign early_bank_entry[bank]  = rows_q[row_of(early_log_index_e2)];
   end
+
+  assign log_early_entry_e2 = early_bank_entry[early_log_index_e2[SLOT_W-1:0]];
 
   // ==========================================================================
   // Age order

@@ -26,9 +26,18 @@ module ebr_walker
   input  logic                    checkpoint_walker_hit_k,
   input  checkpoint_t             checkpoint_walker_data_k,
 
+  // Early recovery
+  input  rob_t                    early_walker_rob_e2,
+  output log_entry_t              walker_early_entry_e2,
+  output rob_t                    walker_early_rob_head_q,
+
   // Restore
   output restore_t                walker_restore_q,
-  output logic                    walker_block_q
+  output logic                    walker_block_q,
+
+  // Statistics
+  output logic                    walker_csr_restore_k,
+  output logic                    walker_csr_walk_k
 );
 
   // ==========================================================================
@@ -77,12 +86,16 @@ module ebr_walker
     .log_boq_commit_branches     (walker_boq_commit_branches),
     .walker_log_start            (walk_pointer_q.index),
     .log_walker_entry            (log_walker_entry),
+    .early_log_index_e2          (early_walker_rob_e2.index),
+    .log_early_entry_e2          (walker_early_entry_e2),
     .log_walker_rob_head_q       (log_walker_rob_head_q),
     .log_walker_committed_map_q  (log_walker_committed_map_q),
     .log_walker_committed_map_d  (log_walker_committed_map_d),
     .log_walker_committed_head_q (log_walker_committed_head_q),
     .log_walker_committed_head_d (log_walker_committed_head_d)
   );
+
+  assign walker_early_rob_head_q = log_walker_rob_head_q;
 
   // ==========================================================================
   // R2 capture
@@ -188,8 +201,10 @@ module ebr_walker
   always_comb begin
     state_d      = state_q;
     block_d      = walker_block_q;
-    restore_load = 1'b0;
-    work_load    = 1'b0;
+    restore_load         = 1'b0;
+    work_load            = 1'b0;
+    walker_csr_restore_k = 1'b0;
+    walker_csr_walk_k    = 1'b0;
 
     // A flush is older than any recovery, and a new start abandons the
     // restore that would have been loaded in the same cycle.
@@ -204,9 +219,10 @@ module ebr_walker
       case (state_q)
         WALK_BASE: begin
           if (base_done_k) begin
-            state_d      = WALK_IDLE;
-            block_d      = 1'b0;
-            restore_load = 1'b1;
+            state_d              = WALK_IDLE;
+            block_d              = 1'b0;
+            restore_load         = 1'b1;
+            walker_csr_restore_k = 1'b1;
           end else begin
             state_d   = WALK_REPLAY;
             work_load = 1'b1;
@@ -214,9 +230,10 @@ module ebr_walker
         end
         WALK_REPLAY: begin
           if (walk_last) begin
-            state_d      = WALK_IDLE;
-            block_d      = 1'b0;
-            restore_load = 1'b1;
+            state_d           = WALK_IDLE;
+            block_d           = 1'b0;
+            restore_load      = 1'b1;
+            walker_csr_walk_k = 1'b1;
           end else begin
             work_load = 1'b1;
           end
