@@ -14,7 +14,8 @@ SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
 
 # Every section that the script must leave behind
 SYNTH_UNITS_ebr_top    := ebr_boq ebr_checkpoint_store ebr_walker ebr_rename_log \
-                          ebr_resolve ebr_frontend_repair
+                          ebr_resolve ebr_frontend_repair ebr_event_collector \
+                          ebr_early_recovery ebr_csr
 SYNTH_UNITS_ebr_walker := ebr_walker ebr_rename_log
 SYNTH_UNITS            := $(or $(SYNTH_UNITS_$(SYNTH_TOP)),$(SYNTH_TOP))
 SYNTH_REPORTS          := results cells area summary timing_$(SYNTH_TOP) \

@@ -26,7 +26,8 @@ set libraries [list \
   $library_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
   $library_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
   $library_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $library_dir/fakeregfile_32x46.lib]
+  $library_dir/fakeregfile_32x46.lib \
+  $library_dir/fakeram7_256x32.lib]
 
 # Same barred cells as the platform: fractional drives, scan flops, clock gates
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -103,6 +104,9 @@ set unit_paths {
   ebr_rename_log       u_walker.u_rename_log.
   ebr_resolve          u_resolve.
   ebr_frontend_repair  u_frontend_repair.
+  ebr_event_collector  u_event_collector.
+  ebr_early_recovery   u_early_recovery.
+  ebr_csr              u_csr.
 }
 
 set sections {}
