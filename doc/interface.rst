@@ -414,8 +414,8 @@ taken at the start of the R2 cycle. When the oldest unresolved branch
 changes, the counter clears first. When the counter reaches the threshold,
 an event of class 4 is raised with the ROB index, PC and folded history of
 the mispredicted branch that reached it, and the counter clears. This event
-enters E1 in the cycle after the kill (cycle *t+3* of that branch's result)
-beside the port events. The threshold is reached when the count is at least
+enters E1 in the kill cycle (cycle *t+2* of that branch's result) beside the
+port events. The threshold is reached when the count is at least
 the threshold, so a threshold of 0 acts as 1. The class enable mask applies
 to this event too, and the counter keeps counting while class 4 is masked. A
 recovery decided in a flush cycle is not counted.

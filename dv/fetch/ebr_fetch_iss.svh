@@ -16,15 +16,6 @@ import "DPI-C" function int ebr_iss_retire(input int snapshot);
 import "DPI-C" function int ebr_iss_exit_code();
 
 // ----------------------------------------------------------------------------
-// Instruction with its memory access and event
-// ----------------------------------------------------------------------------
-class ebr_iss_instruction extends ebr_instruction;
-  longint unsigned       address;
-  bit                    event_valid;
-  ebr_pkg::event_class_e event_class;
-endclass
-
-// ----------------------------------------------------------------------------
 // Program source
 // ----------------------------------------------------------------------------
 class ebr_fetch_iss extends ebr_fetch_source;
@@ -55,7 +46,7 @@ class ebr_fetch_iss extends ebr_fetch_source;
   int unsigned        trace_position;
 
   // Branches and exit calls fetched and not yet retired, by snapshot
-  ebr_iss_instruction branches[int];
+  ebr_instruction     branches[int];
 
   function new(string path);
     image_path   = path;
@@ -92,7 +83,7 @@ class ebr_fetch_iss extends ebr_fetch_source;
     if (!trace_loaded) $error("branch trace %s holds no branches", trace_path);
   endfunction
 
-  function void compare(ebr_iss_instruction inst);
+  function void compare(ebr_instruction inst);
     if (trace_position >= trace_pc.size()) begin
       if (mismatched < ERRORS_SHOWN) begin
         $error("committed branch at %h beyond the end of the reference trace", inst.pc);
@@ -118,7 +109,7 @@ class ebr_fetch_iss extends ebr_fetch_source;
   // Source interface
   // --------------------------------------------------------------------------
   virtual function ebr_instruction next();
-    ebr_iss_instruction inst = new();
+    ebr_instruction     inst = new();
     longint             pc;
     longint             decoded_target;
     longint             next_pc;

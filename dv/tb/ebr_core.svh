@@ -2,6 +2,9 @@
 // ebr_core.svh : core model around the unit, with its checks
 // ============================================================================
 
+`include "ebr_event_model.svh"
+`include "ebr_csr_driver.svh"
+
 typedef enum int {
   PENDING_NONE,
   PENDING_KILL,
@@ -19,6 +22,8 @@ class ebr_core;
   ebr_rename_model  rename;
   ebr_rob_model     rob;
   ebr_execute_model execute;
+  ebr_event_model   events;
+  ebr_csr_driver    csr;
 
   // ==========================================================================
   // Recovery tracking
@@ -71,6 +76,17 @@ class ebr_core;
   int unsigned     all_tags_live_cycles;
   int unsigned     kills_during_walk;
 
+  // early recovery
+  int unsigned     early_kills;
+  int unsigned     early_right;
+  int unsigned     early_wrong;
+  int unsigned     early_undone;
+  int unsigned     first_cycle_accesses;
+  int unsigned     early_internal;
+  int unsigned     event_latency[$];
+  ebr_rob_entry    last_early_entry;
+  longint unsigned last_early_cycle;
+
   // result outcomes and restore latency
   int unsigned     results_resolved;
   int unsigned     results_acted;
@@ -92,6 +108,8 @@ class ebr_core;
     rename      = new();
     rob         = new();
     execute     = new(knobs, random);
+    events      = new(knobs, random);
+    csr         = new(knobs, random);
     commit_log  = 0;
     flush_head_request = -1;
     reset(1'b0);
@@ -101,6 +119,8 @@ class ebr_core;
     rob.reset();
     rename.reset();
     execute.reset();
+    events.reset();
+    csr.reset();
     fetch.reset(restart_source);
     pending           = PENDING_NONE;
     pending_entry     = null;
@@ -120,20 +140,26 @@ class ebr_core;
                       input ebr_pkg::restore_t                      restore,
                       input ebr_pkg::kill_t                         kill,
                       input ebr_pkg::redirect_t                     redirect,
+                      input bit                                     csr_ready,
+                      input ebr_pkg::csr_response_t                 csr_response,
                       output ebr_pkg::rename_group_t                group,
                       output ebr_pkg::commit_t                      commit,
-                      output ebr_pkg::resolution_t [PORTS-1:0]      results);
+                      output ebr_pkg::resolution_t [PORTS-1:0]      results,
+                      output ebr_pkg::event_t [ebr_pkg::EVENT_PORTS-1:0] event_ports,
+                      output ebr_pkg::csr_request_t                 csr_request);
     bit                   flushing;
     bit                   allocation_expected;
     int unsigned          slots;
     ebr_pkg::resolution_t port_results[PORTS];
     ebr_rob_entry         resolved[$];
 
-    group    = '0;
-    commit   = '0;
-    results  = '0;
-    flushing = 1'b0;
-    slots    = 0;
+    group       = '0;
+    commit      = '0;
+    results     = '0;
+    event_ports = '0;
+    csr_request = '0;
+    flushing    = 1'b0;
+    slots       = 0;
 
     if (in_reset) begin
       fetch.fetch_cycle();
@@ -147,6 +173,7 @@ class ebr_core;
       end
       settling        = 1'b0;
       first_group_due = 1'b1;
+      if (knobs.first_cycle_access) first_cycle_traffic();
     end
 
     // kill and redirect
@@ -185,6 +212,10 @@ class ebr_core;
     // results
     execute.present(ebr_cycle, port_results, resolved);
     foreach (port_results[p]) results[p] = port_results[p];
+
+    // events and register port
+    events.present(ebr_cycle, event_ports);
+    csr.cycle(csr_ready, csr_response, csr_request);
     foreach (resolved[i]) begin
       if (verbose) begin
         $display("%0d: result tag %0d:%0d taken %0d mispredict %0d", ebr_cycle,
@@ -243,7 +274,11 @@ class ebr_core;
       return;
     end
 
-    if (!kill.early) begin
+    if (kill.early) begin
+      check_early(kill, redirect, entry);
+    end else begin
+      if (entry.marked) early_undone++;
+      entry.marked = 1'b0;
       if (!entry.result_presented) begin
         ebr_fail($sformatf("kill of tag %0d before its result", kill.tag.index));
       end else if (ebr_cycle != entry.resolve_cycle + 2) begin
@@ -303,6 +338,76 @@ class ebr_core;
     bound_entries         = int'(ebr_pkg::rob_distance(head_this_cycle, entry.rob)) + 1;
     if (bound_entries > ebr_config_pkg::REPLAY_MAX) bound_entries = ebr_config_pkg::REPLAY_MAX;
     last_restore_bound    = 3 + (bound_entries + WIDTH - 1) / WIDTH;
+  endfunction
+
+  // An early recovery flips an unresolved conditional branch or gives an
+  // indirect branch or return a new target.
+  function void check_early(ebr_pkg::kill_t kill, ebr_pkg::redirect_t redirect,
+                            ebr_rob_entry entry);
+    longint unsigned event_cycle;
+
+    early_kills++;
+    last_early_entry = entry;
+    last_early_cycle = ebr_cycle;
+    if (entry.result_presented && entry.resolve_cycle + 2 <= ebr_cycle) begin
+      ebr_fail($sformatf("early recovery of tag %0d, resolved in cycle %0d", kill.tag.index,
+                         entry.resolve_cycle));
+    end
+    if (entry.marked) ebr_fail($sformatf("early recovery of the marked tag %0d", kill.tag.index));
+    case (entry.inst.kind)
+      ebr_pkg::KIND_CONDITIONAL: begin
+        if (redirect.taken == entry.current_taken) begin
+          ebr_fail($sformatf("early recovery of tag %0d keeps its direction", kill.tag.index));
+        end
+        if (redirect.taken && redirect.pc != entry.inst.decoded_target) begin
+          ebr_fail($sformatf("early recovery of tag %0d to %h, decoded target %h",
+                             kill.tag.index, redirect.pc, entry.inst.decoded_target));
+        end
+      end
+      ebr_pkg::KIND_INDIRECT, ebr_pkg::KIND_RETURN: begin
+        if (!redirect.taken) begin
+          ebr_fail($sformatf("early recovery of indirect tag %0d not taken", kill.tag.index));
+        end
+      end
+      default: begin
+        ebr_fail($sformatf("early recovery of tag %0d, a jump or call", kill.tag.index));
+      end
+    endcase
+    if (redirect.pc == entry.inst.next_pc) early_right++;
+    else early_wrong++;
+    entry.marked = 1'b1;
+
+    // The mispredict-under-mispredict event never crosses a port
+    if (events.cause_of(entry.rob, ebr_cycle, event_cycle)) begin
+      event_latency.push_back(int'(ebr_cycle - event_cycle));
+    end else begin
+      early_internal++;
+    end
+  endfunction
+
+  // A full group, a result, an event and a register access all meet the
+  // first cycle after reset. Nothing is live yet, so the result and the
+  // event must be dropped.
+  function void first_cycle_traffic();
+    ebr_pkg::event_t offered = '0;
+    ebr_pkg::tag_t   tag     = '0;
+
+    first_cycle_accesses++;
+    tag.index = ebr_pkg::TAG_INDEX_W'(random.below(ebr_config_pkg::TAGS));
+    execute.force_result(0, null, random.chance(500), random.next64(), tag);
+    offered.event_class    = random.chance(500) ? ebr_pkg::EVENT_DIVIDE_BY_ZERO :
+                                                  ebr_pkg::EVENT_TLB_MISSES;
+    offered.rob.index      = ebr_pkg::ROB_INDEX_W'(random.below(ebr_config_pkg::ROB_ENTRIES));
+    offered.pc             = random.next64();
+    offered.folded_history = ebr_pkg::FOLDED_HISTORY_W'(random.next64());
+    offered.tlb_misses     = 4'hF;
+    events.force_event(events.port_of(offered.event_class, 0), offered);
+    csr.queue.delete();
+    if (first_cycle_accesses % 2 == 0) begin
+      csr.read(csr.counter_address(random.below(CSR_COUNTERS)));
+    end else begin
+      csr.write(CSR_THRESHOLDS, 64'h0000_0000_0000_0403);
+    end
   endfunction
 
   // Every live result is resolved, acted on, lost to an older mispredict or
@@ -517,6 +622,7 @@ class ebr_core;
     if (trap) begin
       snapshot  = trapping.inst.snapshot;
       resume_pc = fetch.trap_pc;
+      source.trap_next();
     end else begin
       snapshot  = (last_committed == null) ? -1 : last_committed.inst.snapshot;
       resume_pc = (last_committed == null) ? fetch.reset_pc : last_committed.inst.next_pc;
@@ -594,6 +700,7 @@ class ebr_core;
       end
       entry.rename_cycle = ebr_cycle;
       execute.issue(entry, ebr_cycle);
+      events.issue(entry, ebr_cycle);
       slots++;
       if (entry.inst.end_group) break;
     end
@@ -633,5 +740,10 @@ class ebr_core;
              tag_wraps, rob.wraps, execute.stale_presented, execute.results_presented);
     $display("  worst resolution to restore %0d cycles, cycles with every tag live %0d",
              max_restore_latency, all_tags_live_cycles);
+    $display("  events %0d (%0d wrong path, %0d squashed), early recoveries %0d (%0d right, %0d undone)",
+             events.presented, events.presented_wrong, events.presented_squashed, early_kills,
+             early_right, early_undone);
+    $display("  register reads %0d, writes %0d, responses %0d", csr.reads, csr.writes,
+             csr.responses);
   endfunction
 endclass

@@ -33,6 +33,7 @@ class ebr_fetch_directed extends ebr_fetch_source;
   int                      wrong_position;
   bit                      wrong_path;
   bit                      restart_pending;
+  bit                      trap_pending;
   bit                      build_wrong;
   longint unsigned         pc;
   int                      next_handle;
@@ -44,6 +45,10 @@ class ebr_fetch_directed extends ebr_fetch_source;
   int                      handle_wrong_position[int];
   bit                      handle_wrong[int];
   longint unsigned         handle_next_pc[int];
+
+  // return addresses of the calls on the fetched path
+  longint unsigned         return_stack[$];
+  longint unsigned         handle_stack[int][$];
 
   function new();
     position       = 0;
@@ -130,6 +135,26 @@ class ebr_fetch_directed extends ebr_fetch_source;
     end
   endfunction
 
+  // Later rounds of a test start at the same PC, so their events share a
+  // predictor index.
+  function void rebase(longint unsigned offset = 0);
+    pc = CODE_BASE + offset;
+    return_stack.delete();
+  endfunction
+
+  function ebr_directed_instruction add_kind(ebr_pkg::branch_kind_e kind);
+    ebr_directed_instruction inst = new();
+    inst.branch          = 1'b1;
+    inst.kind            = kind;
+    inst.taken           = 1'b1;
+    inst.predict_mode    = PREDICT_CORRECT;
+    inst.confidence_mode = CONFIDENCE_HIGH;
+    inst.latency         = 2;
+    inst.target_offset   = DECODED_OFFSET;
+    place(inst);
+    return inst;
+  endfunction
+
   function void clear();
     script.delete();
     wrong_script.delete();
@@ -180,11 +205,22 @@ class ebr_fetch_directed extends ebr_fetch_source;
       inst.confidence_mode   = template_inst.confidence_mode;
       inst.target_offset     = template_inst.target_offset;
       target_offset          = template_inst.target_offset;
+      inst.event_valid       = template_inst.event_valid;
+      inst.event_class       = template_inst.event_class;
+      inst.address           = template_inst.address;
+      inst.tlb_misses        = template_inst.tlb_misses;
     end
     inst.wrong_path     = wrong_path;
     inst.decoded_target = pc + DECODED_OFFSET;
     inst.next_pc        = inst.taken ? pc + target_offset : pc + (inst.compressed ? 2 : 4);
+    if (inst.branch && inst.kind == ebr_pkg::KIND_CALL) begin
+      return_stack.push_back(pc + (inst.compressed ? 2 : 4));
+    end else if (inst.branch && inst.kind == ebr_pkg::KIND_RETURN) begin
+      if (return_stack.size() > 0) inst.next_pc = return_stack.pop_back();
+      inst.decoded_target = inst.next_pc;
+    end
     inst.snapshot       = next_handle;
+    handle_stack[next_handle] = return_stack;
 
     handle_generation[next_handle]     = generation;
     handle_position[next_handle]       = position;
@@ -205,7 +241,9 @@ class ebr_fetch_directed extends ebr_fetch_source;
     // A test that replaced the script mid-flight restarts it at the flush
     if (restart_pending || snapshot < 0) begin
       restart_pending = 1'b0;
+      trap_pending    = 1'b0;
       position = 0;
+      return_stack.delete();
       return;
     end
     if (!handle_position.exists(snapshot)) begin
@@ -215,17 +253,26 @@ class ebr_fetch_directed extends ebr_fetch_source;
     // nothing of the current script has committed yet
     if (handle_generation[snapshot] != generation) begin
       position = 0;
+      return_stack.delete();
       return;
     end
+    return_stack = handle_stack[snapshot];
     position = handle_position[snapshot];
     if (handle_wrong[snapshot]) begin
       wrong_path     = 1'b1;
       wrong_position = handle_wrong_position[snapshot];
     end else begin
-      wrong_path = (pc != handle_next_pc[snapshot]);
+      wrong_path = (pc != handle_next_pc[snapshot]) && !trap_pending;
     end
+    trap_pending = 1'b0;
   endfunction
 
   virtual function void retire(int snapshot);
+  endfunction
+
+  // A trap resumes the script after the trapping instruction, on the
+  // correct path although the vector is not its next PC.
+  virtual function void trap_next();
+    trap_pending = 1'b1;
   endfunction
 endclass

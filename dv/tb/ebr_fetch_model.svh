@@ -77,6 +77,7 @@ class ebr_fetch_model;
   longint unsigned reset_pc;
   longint unsigned trap_pc;
   longint unsigned serial;
+  bit              wrong_path;
 
   function new(ebr_fetch_source source, ebr_knobs knobs, ebr_random random,
                longint unsigned reset_pc, longint unsigned trap_pc);
@@ -96,6 +97,7 @@ class ebr_fetch_model;
     speculative = new();
     committed   = new();
     predictor.reset();
+    wrong_path = 1'b0;
     if (restart_source) source.redirect(-1, reset_pc);
   endfunction
 
@@ -129,12 +131,15 @@ class ebr_fetch_model;
     entry.predicted_taken = 1'b0;
     entry.predicted_target = 0;
     entry.low_confidence  = 1'b0;
+    entry.fetched_wrong   = wrong_path || inst.wrong_path;
+    entry.ras_depth       = speculative.ras_depth;
 
     if (inst.branch) begin
       uncertain = 1'b0;
       case (inst.kind)
         ebr_pkg::KIND_CONDITIONAL: begin
           predictor.predict_direction(inst.pc, entry.folded_history, entry.predicted_taken, uncertain);
+          if (knobs.backward_taken) entry.predicted_taken = inst.decoded_target < inst.pc;
           entry.predicted_target = inst.decoded_target;
           if (random.chance(knobs.flip_permille)) entry.predicted_taken = !entry.predicted_taken;
         end
@@ -146,6 +151,10 @@ class ebr_fetch_model;
         ebr_pkg::KIND_RETURN: begin
           entry.predicted_taken  = 1'b1;
           entry.predicted_target = speculative.ras[speculative.ras_pointer];
+          if (knobs.ras_events && speculative.ras_depth == 0 && !inst.event_valid) begin
+            inst.event_valid = 1'b1;
+            inst.event_class = ebr_pkg::EVENT_RAS_UNDERFLOW;
+          end
         end
         default: begin
           entry.predicted_taken = 1'b1;
@@ -167,15 +176,68 @@ class ebr_fetch_model;
 
       speculative.apply(inst.kind, entry.predicted_taken, inst.pc, inst.compressed);
     end
+    random_event(entry);
 
     entry.current_taken  = entry.predicted_taken;
     entry.current_target = entry.predicted_target;
     predicted_next       = entry.predicted_taken ? entry.predicted_target : inst.pc + size;
     if (predicted_next != inst.next_pc) begin
       entry.wrong_successor = 1'b1;
+      wrong_path            = 1'b1;
       source.redirect(inst.snapshot, predicted_next);
     end
     return entry;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random events
+  // --------------------------------------------------------------------------
+  // Exception classes go to the wrong path and to the odd correct-path
+  // instruction, which then traps at commit. TLB misses, divide by zero and
+  // return-stack underflow are no exceptions and come on either path.
+  function void random_event(ebr_rob_entry entry);
+    ebr_instruction        inst = entry.inst;
+    ebr_pkg::event_class_e event_class;
+    bit                    trap = 1'b0;
+
+    if (inst.event_valid || inst.branch) return;
+    if (entry.fetched_wrong && random.chance(knobs.event_wrong_permille)) begin
+      case (random.below(7))
+        0:       event_class = ebr_pkg::EVENT_NULL_PAGE;
+        1:       event_class = ebr_pkg::EVENT_READ_ONLY_STORE;
+        2:       event_class = ebr_pkg::EVENT_OUT_OF_RANGE;
+        3:       event_class = ebr_pkg::EVENT_TLB_MISSES;
+        4:       event_class = ebr_pkg::EVENT_RAS_UNDERFLOW;
+        5:       event_class = ebr_pkg::EVENT_MISALIGNED_FETCH;
+        default: event_class = ebr_pkg::EVENT_DIVIDE_BY_ZERO;
+      endcase
+      trap = event_class inside {ebr_pkg::EVENT_NULL_PAGE, ebr_pkg::EVENT_READ_ONLY_STORE,
+                                 ebr_pkg::EVENT_OUT_OF_RANGE, ebr_pkg::EVENT_MISALIGNED_FETCH};
+    end else if (!entry.fetched_wrong && random.chance(knobs.tlb_event_permille)) begin
+      event_class = ebr_pkg::EVENT_TLB_MISSES;
+    end else if (!entry.fetched_wrong && random.chance(knobs.event_correct_permille)) begin
+      case (random.below(3))
+        0:       event_class = ebr_pkg::EVENT_TLB_MISSES;
+        1:       event_class = ebr_pkg::EVENT_DIVIDE_BY_ZERO;
+        default: event_class = ebr_pkg::EVENT_RAS_UNDERFLOW;
+      endcase
+    end else if (!entry.fetched_wrong && random.chance(knobs.event_trap_permille)) begin
+      event_class = random.chance(500) ? ebr_pkg::EVENT_NULL_PAGE : ebr_pkg::EVENT_OUT_OF_RANGE;
+      trap        = 1'b1;
+    end else begin
+      return;
+    end
+
+    inst.event_valid = 1'b1;
+    inst.event_class = event_class;
+    inst.tlb_misses  = random.below(16);
+    if (event_class == ebr_pkg::EVENT_NULL_PAGE) begin
+      inst.address = random.chance(850) ? 64'(random.below(4096)) :
+                                          64'(random.range(4096, 1 << 20));
+    end else begin
+      inst.address = random.next64();
+    end
+    if (trap) inst.exception = 1'b1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -187,6 +249,8 @@ class ebr_fetch_model;
     speculative.path_history    = redirect.frontend.path_history;
     speculative.ras_pointer     = int'(redirect.frontend.ras_pointer);
     speculative.ras[speculative.ras_pointer] = redirect.frontend.ras_top;
+    speculative.ras_depth       = entry.ras_depth;
+    wrong_path                  = entry.fetched_wrong || (redirect.pc != entry.inst.next_pc);
     speculative.apply(redirect.kind, redirect.taken, entry.inst.pc, entry.inst.compressed);
     source.redirect(entry.inst.snapshot, redirect.pc);
   endfunction
@@ -194,6 +258,7 @@ class ebr_fetch_model;
   function void flush(int snapshot, longint unsigned pc);
     queue.delete();
     speculative = committed.copy();
+    wrong_path  = 1'b0;
     source.redirect(snapshot, pc);
   endfunction
 

@@ -17,6 +17,12 @@ class ebr_instruction;
   int unsigned           latency;
   int                    snapshot;
 
+  // wrong-path event raised when the instruction executes
+  bit                    event_valid;
+  ebr_pkg::event_class_e event_class;
+  longint unsigned       address;
+  int unsigned           tlb_misses;
+
   // directed stimulus
   int                    label = -1;
   bit                    held;
@@ -28,4 +34,8 @@ virtual class ebr_fetch_source;
   pure virtual function ebr_instruction next();
   pure virtual function void redirect(int snapshot, longint unsigned pc);
   pure virtual function void retire(int snapshot);
+
+  // The next redirect resumes at a trap vector
+  virtual function void trap_next();
+  endfunction
 endclass

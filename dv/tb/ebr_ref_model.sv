@@ -1051,7 +1051,7 @@ package ebr_ref_model_pkg;
           raised.pc             = winner_record.pc;
           raised.folded_history = winner_record.folded_history;
           raised.source         = NESTED_SOURCE;
-          nested_queue.push_back('{cycle: cycle + 2, raised: raised});
+          nested_queue.push_back('{cycle: cycle + 1, raised: raised});
           if (trace) begin
             $display("MODEL cycle %0d nested mispredict event for tag %0d ROB %0d, oldest open tag %0d",
                      cycle, winner.tag, winner_record.rob, oldest);

@@ -89,6 +89,7 @@ module ebr_tb;
   bit                test_ended;
 
   `include "ebr_tb_directed.svh"
+  `include "ebr_tb_early.svh"
 
   // ==========================================================================
   // Cycle step at the falling edge
@@ -113,9 +114,11 @@ module ebr_tb;
   end
 
   task automatic step();
-    rename_group_t              group;
-    commit_t                    commit;
-    resolution_t [PORTS-1:0]    results;
+    rename_group_t                  group;
+    commit_t                        commit;
+    resolution_t [PORTS-1:0]        results;
+    event_t      [EVENT_PORTS-1:0]  event_ports;
+    csr_request_t                   csr_request;
 
     ebr_cycle++;
     if (!rst_ni) begin
@@ -130,7 +133,8 @@ module ebr_tb;
     end
 
     core.cycle(!rst_ni, ebr_rename_status_o, ebr_rename_restore_o, ebr_core_kill_o,
-               ebr_fetch_redirect_o, group, commit, results);
+               ebr_fetch_redirect_o, ebr_csr_ready_o, ebr_csr_response_o, group, commit,
+               results, event_ports, csr_request);
 
     // case log
     if (rst_ni && ebr_core_kill_o.valid) begin
@@ -146,6 +150,8 @@ module ebr_tb;
       rename_ebr_group_i   = group;
       rob_ebr_commit_i     = commit;
       execute_ebr_result_i = results;
+      core_ebr_event_i     = event_ports;
+      csr_ebr_request_i    = csr_request;
     end else begin
       drive_idle();
     end
@@ -340,18 +346,36 @@ module ebr_tb;
     case (name)
       "measure_recovery", "older_during_walk", "multi_mispredict", "checkpoints_exhausted",
       "committed_base", "flush_stages", "flush_reuse", "commit_gap", "stale_tag_reuse",
-      "conditional_target": return 1'b1;
+      "conditional_target", "early_meeting", "early_undo", "early_targets", "ras_underflow",
+      "records_full", "nested_mispredict", "event_classes", "null_trap",
+      "reset_cases": return 1'b1;
       default: return 1'b0;
     endcase
+  endfunction
+
+  function automatic void random_events();
+    knobs.event_wrong_permille   = 60;
+    knobs.event_correct_permille = 8;
+    knobs.event_trap_permille    = 1;
+    knobs.ras_events             = 1'b1;
   endfunction
 
   function automatic void configure(string name);
     case (name)
       "random": begin
-        knobs.branch_permille = 300;
+        knobs.branch_permille        = 300;
+        random_events();
       end
       "random_reset": begin
-        knobs.branch_permille = 300;
+        knobs.branch_permille        = 300;
+        knobs.first_cycle_access     = 1'b1;
+        knobs.csr_permille           = 100;
+        random_events();
+      end
+      "csr_traffic": begin
+        knobs.branch_permille        = 300;
+        knobs.csr_permille           = 800;
+        random_events();
       end
       "stale_results": begin
         knobs.flip_permille  = 120;
@@ -360,6 +384,7 @@ module ebr_tb;
         knobs.stale_first    = 1'b1;
       end
       "flush_storm": begin
+        random_events();
         knobs.interrupt_permille   = 25;
         knobs.exception_permille   = 8;
         knobs.random_head_permille = 300;
@@ -383,6 +408,24 @@ module ebr_tb;
         knobs.latency_max             = 30;
       end
       "measure_recovery", "program": begin
+      end
+      "pointer_early": begin
+        knobs.flip_permille           = 0;
+        knobs.low_confidence_permille = 0;
+        knobs.backward_taken          = 1'b1;
+        knobs.tlb_event_permille      = 40;
+      end
+      "early_meeting", "early_undo", "early_targets", "records_full", "nested_mispredict",
+      "event_classes", "null_trap": begin
+        directed_knobs();
+      end
+      "ras_underflow": begin
+        directed_knobs();
+        knobs.ras_events = 1'b1;
+      end
+      "reset_cases": begin
+        directed_knobs();
+        knobs.first_cycle_access = 1'b1;
       end
       "older_during_walk", "multi_mispredict", "checkpoints_exhausted", "committed_base",
       "flush_stages", "flush_reuse", "commit_gap", "stale_tag_reuse",
@@ -472,6 +515,15 @@ module ebr_tb;
       "conditional_target":    test_conditional_target();
       "no_stall":              test_no_stall();
       "walk_latency":          test_walk_latency();
+      "early_meeting":         test_early_meeting();
+      "early_undo":            test_early_undo();
+      "early_targets":         test_early_targets();
+      "ras_underflow":         test_ras_underflow();
+      "records_full":          test_records_full();
+      "nested_mispredict":     test_nested_mispredict();
+      "event_classes":         test_event_classes();
+      "null_trap":             test_null_trap();
+      "reset_cases":           test_reset_cases();
       "random_reset": begin
         fork
           reset_storm(300, 900);
@@ -487,8 +539,11 @@ module ebr_tb;
         require(core.first_groups_full + 1 >= core.resets,
                 $sformatf("%0d full groups after %0d resets", core.first_groups_full,
                           core.resets));
+        require(core.first_cycle_accesses == core.resets + 1,
+                $sformatf("%0d first-cycle accesses after %0d resets",
+                          core.first_cycle_accesses, core.resets + 1));
       end
-      "program": begin
+      "program", "pointer_early": begin
         longint unsigned start;
         start = ebr_cycle;
         while (!core.program_done && ebr_cycle < start + cycle_limit) @(posedge clk_i);
@@ -508,6 +563,23 @@ module ebr_tb;
         require(core.tag_wraps >= 4, $sformatf("only %0d tag wraps", core.tag_wraps));
         require(core.rob.wraps >= 4, $sformatf("only %0d ROB wraps", core.rob.wraps));
         require(core.kills_during_walk > 0, "no kill arrived during a walk");
+        require(core.events.presented_wrong >= 100,
+                $sformatf("only %0d wrong-path events", core.events.presented_wrong));
+        require(core.events.presented_squashed > 0, "no event in a kill window");
+      end
+      "pointer_early": begin
+        event_figure(3);
+        require(core.events.per_class[EVENT_TLB_MISSES] >= 8,
+                $sformatf("only %0d correct-path TLB events",
+                          core.events.per_class[EVENT_TLB_MISSES]));
+      end
+      "csr_traffic": begin
+        read_counters();
+        require(core.csr.reads >= 1000 && core.csr.writes >= 500,
+                $sformatf("only %0d register reads and %0d writes", core.csr.reads,
+                          core.csr.writes));
+        require(core.events.presented >= 100,
+                $sformatf("only %0d events", core.events.presented));
       end
       "stale_results": begin
         require(core.execute.stale_presented >= 50,

@@ -82,6 +82,17 @@ class ebr_knobs;
   int unsigned port_idle_permille      = 50;
   int unsigned stale_permille          = 200;
   bit          stale_first             = 1'b0;
+
+  // wrong-path events and register traffic
+  int unsigned event_wrong_permille    = 0;
+  int unsigned event_correct_permille  = 0;
+  int unsigned event_trap_permille     = 0;
+  int unsigned event_late_permille     = 300;
+  int unsigned tlb_event_permille      = 0;
+  int unsigned csr_permille            = 0;
+  bit          ras_events              = 1'b0;
+  bit          backward_taken          = 1'b0;
+  bit          first_cycle_access      = 1'b0;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -97,6 +108,7 @@ class ebr_fetch_state;
   bit              [ebr_pkg::PATH_HISTORY_W-1:0] path_history;
   int unsigned                            ras_pointer;
   longint unsigned                        ras[RAS_ENTRIES];
+  int unsigned                            ras_depth;
 
   function ebr_fetch_state copy();
     ebr_fetch_state result = new();
@@ -105,6 +117,7 @@ class ebr_fetch_state;
     result.path_history    = path_history;
     result.ras_pointer     = ras_pointer;
     result.ras             = ras;
+    result.ras_depth       = ras_depth;
     return result;
   endfunction
 
@@ -140,8 +153,10 @@ class ebr_fetch_state;
     if (kind == ebr_pkg::KIND_CALL) begin
       ras_pointer      = (ras_pointer + 1) % RAS_ENTRIES;
       ras[ras_pointer] = pc + (compressed ? 2 : 4);
+      if (ras_depth < RAS_ENTRIES) ras_depth++;
     end else if (kind == ebr_pkg::KIND_RETURN) begin
       ras_pointer = (ras_pointer + RAS_ENTRIES - 1) % RAS_ENTRIES;
+      if (ras_depth > 0) ras_depth--;
     end
   endfunction
 endclass
@@ -162,6 +177,8 @@ class ebr_rob_entry;
   bit                                    wrong_successor;
   bit                                    current_taken;
   longint unsigned                       current_target;
+  bit                                    fetched_wrong;
+  int unsigned                           ras_depth;
 
   // rename
   ebr_pkg::rob_t                         rob;
@@ -182,6 +199,11 @@ class ebr_rob_entry;
   longint unsigned                       stale_until;
   bit                                    stale_presented;
   longint unsigned                       commit_cycle;
+
+  // wrong-path event
+  longint unsigned                       event_cycle;
+  bit                                    event_presented;
+  bit                                    marked;
 
   function bit has_destination();
     return inst.destination_valid && inst.destination != 0;
