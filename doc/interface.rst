@@ -582,7 +582,8 @@ counters             0
 ==================== ====================
 
 A counter counts up by the events of each cycle and wraps at 2^64. Each
-event is counted at the end of the cycle of its stage: MISPREDICTS, EARLY and
+event is counted at the end of the cycle after the cycle of its stage,
+because the pulses are registered once. The stages are: MISPREDICTS, EARLY and
 EARLY_UNDONE in R2 (EARLY_UNDONE when the recovery of a marked branch's
 mispredict is acted on), EARLY_CONFIRMED in R1, FALSE_ALARMS and
 EVENTS_DROPPED in E1, NO_RECORD in E2, and RESTORES (no entry replayed) and

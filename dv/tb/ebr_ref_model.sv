@@ -274,6 +274,7 @@ package ebr_ref_model_pkg;
     int                       tlb_threshold;
     logic [CSR_DATA_W-1:0]    counter[COUNTERS];
     int                       counter_step[COUNTERS];
+    int                       counter_delay[COUNTERS];
 
     // Tables, records and stage registers
     model_distance_t   distance_table[DISTANCE_ENTRIES];
@@ -353,6 +354,7 @@ package ebr_ref_model_pkg;
       for (int number = 0; number < COUNTERS; number++) begin
         counter[number]      = '0;
         counter_step[number] = 0;
+        counter_delay[number] = 0;
       end
       for (int entry = 0; entry < DISTANCE_ENTRIES; entry++) begin
         distance_table[entry] = '{valid: 1'b0, distance: 0, confidence: 0};
@@ -1451,8 +1453,10 @@ package ebr_ref_model_pkg;
         expected_csr_response.data  = register_read(int'(request.address));
       end
 
+      // Counts reach the counters one cycle after their stage
       for (int number = 0; number < COUNTERS; number++) begin
-        counter[number] += CSR_DATA_W'(counter_step[number]);
+        counter[number] += CSR_DATA_W'(counter_delay[number]);
+        counter_delay[number] = counter_step[number];
       end
       if (request.valid && request.write) begin
         register_write(int'(request.address), request.write_data);

@@ -327,17 +327,29 @@ module ebr_top
     end
   end
 
+  // The pulses are registered once because some of them are formed late in
+  // their cycle, so every counter runs one cycle behind its stage.
+  statistics_t statistics_r;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unit_csr_statistics <= '0;
+    end else begin
+      unit_csr_statistics <= statistics_r;
+    end
+  end
+
   always_comb begin
-    unit_csr_statistics.mispredict         = resolve_recovery_r2.valid & ~resolve_recovery_r2.early;
-    unit_csr_statistics.restore_checkpoint = walker_csr_restore_k;
-    unit_csr_statistics.walk               = walker_csr_walk_k;
-    unit_csr_statistics.early_recovery     = resolve_recovery_r2.valid & resolve_recovery_r2.early;
-    unit_csr_statistics.early_confirmed    = confirmed_r1;
-    unit_csr_statistics.early_undone       = resolve_recovery_r2.valid &
+    statistics_r.mispredict         = resolve_recovery_r2.valid & ~resolve_recovery_r2.early;
+    statistics_r.restore_checkpoint = walker_csr_restore_k;
+    statistics_r.walk               = walker_csr_walk_k;
+    statistics_r.early_recovery     = resolve_recovery_r2.valid & resolve_recovery_r2.early;
+    statistics_r.early_confirmed    = confirmed_r1;
+    statistics_r.early_undone       = resolve_recovery_r2.valid &
                                              ~resolve_recovery_r2.early & undone_r2;
-    unit_csr_statistics.false_alarm        = collector_csr_false_alarm_e1;
-    unit_csr_statistics.events_dropped     = collector_csr_dropped_e1;
-    unit_csr_statistics.record_unavailable = early_csr_no_record_e2;
+    statistics_r.false_alarm        = collector_csr_false_alarm_e1;
+    statistics_r.events_dropped     = collector_csr_dropped_e1;
+    statistics_r.record_unavailable = early_csr_no_record_e2;
   end
 
   // ==========================================================================
