@@ -54,9 +54,12 @@ SLANG_FLAGS       += -Wno-useless-cast
 # Verilator testbench build
 # ------------------------------------------------------------------------------
 # Lint and style warnings are the lint target's job, so the testbench build
-# stops only on warnings that change what is simulated.
+# stops only on warnings that change what is simulated. The testbench's
+# initial process holds every test task inline and takes the C++ compiler
+# many minutes when optimized, so the model is built at -O0 in split files.
 VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
                      --x-assign unique --x-initial unique --build-jobs 4 \
+                     --output-split 20000 -CFLAGS -O0 \
                      --top-module {top} -Mdir {dir} -o simulation \
                      {sources} $(ISS_OBJECT)
 VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
