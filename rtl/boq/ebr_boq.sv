@@ -350,7 +350,7 @@ module ebr_boq
   // The search runs on the state after this edge without the squash, which
   // comes late from the oldest select. A squash can only remove the found
   // branch when it is younger than the winner, and then every older branch
-  // is resolved, so one compare with the winner corrects the result.
+  // is resolved, so the winner alone corrects the result.
   // Raw result tags stand in for the kept ones and commits are left out,
   // which keeps the queue reads off this path: a dropped result or a
   // committed branch never names a pending entry. The group's branches are
@@ -459,8 +459,37 @@ module ebr_boq
     end
   end
 
+  // Squash of the found branch
+  // The winner is compared with every pending entry instead of with the
+  // found one, so the late winner tag skips the search and the encoder. Within
+  // one half all entries share a wrap bit, so the found branch is younger
+  // than the winner exactly when every pending entry of its half lies past
+  // the winner's index (same wrap) or any of them lies before it (other wrap).
+  tag_mask_t winner_below;
+  tag_mask_t winner_above;
+  logic      upper_squashed;
+  logic      lower_squashed;
+  logic      pending_squashed;
+
+  always_comb begin
+    for (int entry = 0; entry < TAGS; entry++) begin
+      winner_below[entry] = resolve_recovery_r2.tag.index < TAG_INDEX_W'(entry);
+      winner_above[entry] = resolve_recovery_r2.tag.index > TAG_INDEX_W'(entry);
+    end
+  end
+
+  assign upper_squashed = (resolve_recovery_r2.tag.wrap == head_q.wrap)
+                        ? ~|(upper_pending & ~winner_below)
+                        : |(upper_pending & winner_above);
+  assign lower_squashed = (resolve_recovery_r2.tag.wrap != head_q.wrap)
+                        ? ~|(lower_pending & ~winner_below)
+                        : |(lower_pending & winner_above);
+
+  assign pending_squashed = upper_found ? upper_squashed : lower_squashed;
+
   assign oldest_squashed = resolve_recovery_r2.valid
-                         & tag_older(resolve_recovery_r2.tag, oldest_next.tag);
+                         & ((|pending_next) ? pending_squashed
+                                            : tag_older(resolve_recovery_r2.tag, tail_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

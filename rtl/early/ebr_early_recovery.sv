@@ -67,8 +67,6 @@ module ebr_early_recovery
   typedef struct packed {
     rob_t            rob;
     distance_index_t index;
-    logic            distance_valid;
-    logic            target_valid;
     logic            enable;
   } lookup_t;
 
@@ -85,13 +83,14 @@ module ebr_early_recovery
   endfunction
 
   function automatic distance_entry_t train_squash(input distance_entry_t old,
-                                                   input distance_t       distance);
+                                                   input distance_t       distance,
+                                                   input logic            same_distance);
     distance_entry_t result;
     result.valid = 1'b1;
     if (!old.valid) begin
       result.distance   = distance;
       result.confidence = CONFIDENCE_W'(1);
-    end else if (old.distance == distance) begin
+    end else if (same_distance) begin
       result.distance   = old.distance;
       result.confidence = confidence_up(old.confidence);
     end else if (old.confidence == '0) begin
@@ -115,6 +114,20 @@ module ebr_early_recovery
       result.wrap  = ~from.wrap;
     end
     return result;
+  endfunction
+
+  // Tells whether the low DISTANCE_W bits of rob_distance(branch, event) equal
+  // the distance, with the subtraction on the event side. The recovery's
+  // branch arrives late, so it meets only the final compare.
+  function automatic logic distance_matches(input rob_t      branch,
+                                            input rob_t      event_rob,
+                                            input distance_t distance);
+    distance_t same_lap;
+    distance_t other_lap;
+    same_lap  = DISTANCE_W'(event_rob.index - distance);
+    other_lap = DISTANCE_W'(event_rob.index + DISTANCE_W'(ROB_ENTRIES) - distance);
+    return (branch.wrap == event_rob.wrap) ? (branch.index == same_lap)
+                                           : (branch.index == other_lap);
   endfunction
 
   function automatic logic indirect_kind(input branch_kind_e kind);
@@ -217,6 +230,23 @@ module ebr_early_recovery
                    & ~rob_flush;
   assign write_e1  = write_waiting & ~lookup_e1 & ~rob_flush;
 
+  // Port controls with the event valid last
+  // The event valid is formed late in the collector, behind this cycle's
+  // recovery. The table pins are therefore written out for each value of the
+  // valid and picked by it at the end, with the same result as lookup_e1 and
+  // write_e1 above.
+  logic event_valid_e1;
+  logic event_write_e1;
+  logic idle_write_e1;
+  logic event_target_write_e1;
+  logic idle_target_write_e1;
+
+  assign event_valid_e1        = collector_early_event_e1.valid;
+  assign event_write_e1        = write_waiting & records_busy & ~rob_flush;
+  assign idle_write_e1         = write_waiting & ~rob_flush;
+  assign event_target_write_e1 = event_write_e1 & write_record.target_write;
+  assign idle_target_write_e1  = idle_write_e1 & write_record.target_write;
+
   // ==========================================================================
   // Distance table
   // ==========================================================================
@@ -225,8 +255,10 @@ module ebr_early_recovery
   logic                        distance_ram_enable;
   distance_index_t             distance_ram_address;
 
-  assign distance_ram_enable  = lookup_e1 | write_e1;
-  assign distance_ram_address = write_e1 ? write_record.index : lookup_index_e1;
+  assign distance_ram_enable  = ~rob_flush & (event_valid_e1 | write_waiting);
+  assign distance_ram_address = event_valid_e1
+      ? (event_write_e1 ? write_record.index : lookup_index_e1)
+      : (idle_write_e1  ? write_record.index : lookup_index_e1);
 
   ebr_ram_1rw #(
     .DEPTH (DISTANCE_ENTRIES),
@@ -259,9 +291,12 @@ module ebr_early_recovery
   target_index_t             target_ram_address;
 
   assign target_write_e1    = write_e1 & write_record.target_write;
-  assign target_ram_enable  = lookup_e1 | target_write_e1;
-  assign target_ram_address = target_write_e1 ? write_record.index[TARGET_INDEX_W-1:0]
-                                              : lookup_target_index_e1;
+  assign target_ram_enable  = event_valid_e1
+      ? ~rob_flush & (~(records_busy & write_waiting) | write_record.target_write)
+      : idle_target_write_e1;
+  assign target_ram_address = event_valid_e1
+      ? (event_target_write_e1 ? write_record.index[TARGET_INDEX_W-1:0] : lookup_target_index_e1)
+      : (idle_target_write_e1  ? write_record.index[TARGET_INDEX_W-1:0] : lookup_target_index_e1);
 
   ebr_ram_1rw #(
     .DEPTH (TARGET_ENTRIES),
@@ -288,7 +323,8 @@ module ebr_early_recovery
   // E1 to E2 register
   // ==========================================================================
   // The enable travels with the event, so a register write after E1 does not
-  // change what happens to it.
+  // change what happens to it. The fields are loaded every cycle and read
+  // only after a lookup, which keeps the late event valid off their enables.
   logic    lookup_valid_e2_q;
   lookup_t lookup_e2_q;
 
@@ -301,41 +337,56 @@ module ebr_early_recovery
   end
 
   always_ff @(posedge clk_i) begin
-    if (lookup_e1) begin
-      lookup_e2_q.rob            <= collector_early_event_e1.rob;
-      lookup_e2_q.index          <= lookup_index_e1;
-      lookup_e2_q.distance_valid <= distance_valid_q[lookup_index_e1];
-      lookup_e2_q.target_valid   <= target_valid_q[lookup_target_index_e1];
-      lookup_e2_q.enable         <= csr_early_config_q.early_enable;
-    end
+    lookup_e2_q.rob    <= collector_early_event_e1.rob;
+    lookup_e2_q.index  <= lookup_index_e1;
+    lookup_e2_q.enable <= csr_early_config_q.early_enable;
   end
+
+  // ==========================================================================
+  // E2: valid bits
+  // ==========================================================================
+  // The valid bits are read in E2 from the registered index. A lookup and a
+  // table write never share a cycle, so no write lands between the two stages
+  // and the bits read here are those of E1.
+  logic distance_valid_e2;
+  logic target_valid_e2;
+
+  assign distance_valid_e2 = distance_valid_q[lookup_e2_q.index];
+  assign target_valid_e2   = target_valid_q[lookup_e2_q.index[TARGET_INDEX_W-1:0]];
 
   // ==========================================================================
   // E2: entry check and target position
   // ==========================================================================
   // The RAM output is undefined after idle cycles, so the entry is forced to
-  // zero whenever no valid entry was looked up.
+  // zero whenever no valid entry was looked up. The target position takes
+  // the distance masked by the lookup alone, to keep the valid-bit read off
+  // the walker and queue reads. It can differ only when the entry is not
+  // valid, and then nothing is predicted.
   distance_entry_t entry_e2;
+  distance_t       read_distance_e2;
   logic            predict_e2;
   rob_t            target_rob_e2;
   logic            in_window_e2;
 
   always_comb begin
-    entry_e2.valid      = lookup_valid_e2_q & lookup_e2_q.distance_valid;
+    entry_e2.valid      = lookup_valid_e2_q & distance_valid_e2;
     entry_e2.distance   = distance_read_e2[ENTRY_W-1:CONFIDENCE_W]
                         & {DISTANCE_W{entry_e2.valid}};
     entry_e2.confidence = distance_read_e2[CONFIDENCE_W-1:0]
                         & {CONFIDENCE_W{entry_e2.valid}};
   end
 
+  assign read_distance_e2 = distance_read_e2[ENTRY_W-1:CONFIDENCE_W]
+                          & {DISTANCE_W{lookup_valid_e2_q}};
+
   assign predict_e2 = entry_e2.valid & lookup_e2_q.enable
                     & (entry_e2.confidence >= CONFIDENCE_W'(PREDICT_CONFIDENCE));
 
-  assign target_rob_e2       = rob_back(lookup_e2_q.rob, entry_e2.distance);
+  assign target_rob_e2       = rob_back(lookup_e2_q.rob, read_distance_e2);
   assign early_walker_rob_e2 = target_rob_e2;
 
-  assign in_window_e2 = (entry_e2.distance != '0)
-                      & ((ROB_INDEX_W + 1)'(entry_e2.distance) < (ROB_INDEX_W + 1)'(ROB_ENTRIES))
+  assign in_window_e2 = (read_distance_e2 != '0)
+                      & ((ROB_INDEX_W + 1)'(read_distance_e2) < (ROB_INDEX_W + 1)'(ROB_ENTRIES))
                       & ~rob_older(target_rob_e2, walker_early_rob_head_q)
                       & ~rob_older(lookup_e2_q.rob, walker_early_rob_head_q);
 
@@ -368,7 +419,7 @@ module ebr_early_recovery
         new_target_e2 = boq_early_record_e2.current_target;
       end
       KIND_INDIRECT, KIND_RETURN: begin
-        path_valid_e2 = lookup_e2_q.target_valid;
+        path_valid_e2 = target_valid_e2;
       end
       default: begin
         path_valid_e2 = 1'b0;
@@ -496,7 +547,9 @@ module ebr_early_recovery
   // A record taken for an event that this cycle's recovery squashes is
   // trained at once
   assign allocate_update_e2 = train_squash(
-      entry_e2, DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, lookup_e2_q.rob)));
+      entry_e2,
+      DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, lookup_e2_q.rob)),
+      distance_matches(resolve_recovery_r2.rob, lookup_e2_q.rob, entry_e2.distance));
 
   // Next state
   always_comb begin
@@ -529,7 +582,9 @@ module ebr_early_recovery
             record_load[record]           = 1'b1;
             record_d[record].update       = train_squash(
                 record_q[record].lookup,
-                DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, record_q[record].event_rob)));
+                DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, record_q[record].event_rob)),
+                distance_matches(resolve_recovery_r2.rob, record_q[record].event_rob,
+                                 record_q[record].lookup.distance));
             record_d[record].target_write = squash_target_write_r2;
             record_d[record].target       = resolve_recovery_r2.target;
           end else if (event_committed[record]) begin
