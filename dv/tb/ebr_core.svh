@@ -83,6 +83,7 @@ class ebr_core;
   int unsigned     early_undone;
   int unsigned     first_cycle_accesses;
   int unsigned     early_internal;
+  int unsigned     early_unattributed;
   int unsigned     event_latency[$];
   ebr_rob_entry    last_early_entry;
   longint unsigned last_early_cycle;
@@ -345,6 +346,7 @@ class ebr_core;
   function void check_early(ebr_pkg::kill_t kill, ebr_pkg::redirect_t redirect,
                             ebr_rob_entry entry);
     longint unsigned event_cycle;
+    bit              internal;
 
     early_kills++;
     last_early_entry = entry;
@@ -377,11 +379,11 @@ class ebr_core;
     else early_wrong++;
     entry.marked = 1'b1;
 
-    // The mispredict-under-mispredict event never crosses a port
-    if (events.cause_of(entry.rob, ebr_cycle, event_cycle)) begin
+    if (events.cause_of(kill.tag, event_cycle, internal)) begin
       event_latency.push_back(int'(ebr_cycle - event_cycle));
+      if (internal) early_internal++;
     end else begin
-      early_internal++;
+      early_unattributed++;
     end
   endfunction
 

@@ -15,6 +15,13 @@ typedef struct {
   bit              squashed;
 } ebr_event_note_t;
 
+// A table lookup made in E1 by the reference model
+typedef struct {
+  longint unsigned cycle;
+  int              rob;
+  int              source;
+} ebr_lookup_note_t;
+
 class ebr_event_model;
   localparam int unsigned PORTS   = ebr_pkg::EVENT_PORTS;
   localparam int unsigned KEEP    = 64;
@@ -36,6 +43,12 @@ class ebr_event_model;
   int unsigned     per_class[8];
   int unsigned     per_port[PORTS];
 
+  // lookups and early candidate of the reference model
+  ebr_lookup_note_t lookups[$];
+  bit               candidate_valid;
+  int               candidate_tag;
+  int               candidate_event_rob;
+
   function new(ebr_knobs knobs, ebr_random random);
     this.knobs  = knobs;
     this.random = random;
@@ -45,6 +58,8 @@ class ebr_event_model;
   function void reset();
     pending.delete();
     recent.delete();
+    lookups.delete();
+    candidate_valid = 1'b0;
     clear_forced();
   endfunction
 
@@ -184,22 +199,54 @@ class ebr_event_model;
     if (recent.size() > KEEP) void'(recent.pop_front());
   endfunction
 
-  // The event behind an early kill in cycle k: the oldest by ROB index of
-  // the events younger than the branch presented in the eight cycles before.
-  function int cause_of(ebr_pkg::rob_t branch, longint unsigned kill_cycle,
-                        output longint unsigned cycle);
-    ebr_pkg::rob_t oldest;
-    bit            found = 1'b0;
-    cycle = 0;
-    foreach (recent[i]) begin
-      if (recent[i].cycle >= kill_cycle || recent[i].cycle + 8 < kill_cycle) continue;
-      if (!ebr_pkg::rob_older(branch, recent[i].offered.rob)) continue;
-      if (!found || ebr_pkg::rob_older(recent[i].offered.rob, oldest)) begin
-        oldest = recent[i].offered.rob;
-        cycle  = recent[i].cycle;
-        found  = 1'b1;
-      end
+  // --------------------------------------------------------------------------
+  // Event behind an early recovery
+  // --------------------------------------------------------------------------
+  // Sampled after each step. The lookup then belongs to E1 of the cycle
+  // before, and the candidate is the one judged in R2 of the next cycle.
+  function void follow_model(longint unsigned cycle, bit lookup_valid, int lookup_rob,
+                             int lookup_source, bit next_candidate_valid,
+                             int next_candidate_tag, int next_candidate_event_rob);
+    if (lookup_valid) begin
+      lookups.push_back('{cycle: cycle - 1, rob: lookup_rob, source: lookup_source});
+      if (lookups.size() > KEEP) void'(lookups.pop_front());
     end
-    return found;
+    candidate_valid     = next_candidate_valid;
+    candidate_tag       = next_candidate_tag;
+    candidate_event_rob = next_candidate_event_rob;
+  endfunction
+
+  // The cause of an early kill is the reference model's candidate of the
+  // previous cycle, and its event is the one that candidate's lookup took.
+  // Earlier events for the same branch, and events whose candidate was
+  // dropped, are not causes. The internal event of class 4 has no port.
+  function bit cause_of(ebr_pkg::tag_t tag, output longint unsigned cycle, output bit internal);
+    cycle    = 0;
+    internal = 1'b0;
+    if (!candidate_valid || candidate_tag != int'(tag.wrap) * ebr_config_pkg::TAGS +
+                                             int'(tag.index)) begin
+      return 1'b0;
+    end
+    for (int i = lookups.size() - 1; i >= 0; i--) begin
+      if (lookups[i].rob != candidate_event_rob) continue;
+      if (lookups[i].source >= int'(PORTS)) begin
+        cycle    = lookups[i].cycle;
+        internal = 1'b1;
+        return 1'b1;
+      end
+      foreach (recent[n]) begin
+        if (recent[n].cycle == lookups[i].cycle && recent[n].port == lookups[i].source &&
+            rob_place(recent[n].offered.rob) == lookups[i].rob) begin
+          cycle = recent[n].cycle;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  function int rob_place(ebr_pkg::rob_t rob);
+    return int'(rob.wrap) * ebr_config_pkg::ROB_ENTRIES + int'(rob.index);
   endfunction
 endclass

@@ -136,6 +136,14 @@ module ebr_tb;
                ebr_fetch_redirect_o, ebr_csr_ready_o, ebr_csr_response_o, group, commit,
                results, event_ports, csr_request);
 
+    // Early kills are traced to their event through the reference model
+    core.events.follow_model(ebr_cycle, u_scoreboard.model.lookup_stage.valid,
+                             u_scoreboard.model.lookup_stage.taken.rob,
+                             u_scoreboard.model.lookup_stage.taken.source,
+                             u_scoreboard.model.candidate_valid,
+                             u_scoreboard.model.candidate.tag,
+                             u_scoreboard.model.candidate.event_rob);
+
     // case log
     if (rst_ni && ebr_core_kill_o.valid) begin
       kill_log.push_back('{cycle: ebr_cycle, tag: ebr_core_kill_o.tag,

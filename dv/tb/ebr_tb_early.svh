@@ -433,8 +433,9 @@
     kills_before = core.early_kills;
     for (int i = 2; i >= 0; i--) begin
       @(posedge clk_i);
-      event_cycle = ebr_cycle + 1 + 3;
       resolve_and_wait(nested[i]);
+      // The class 4 event enters E1 in the kill cycle itself
+      event_cycle = nested[i].resolve_cycle + 2;
     end
     repeat (6) @(posedge clk_i);
     if (round < 2) begin
@@ -585,6 +586,8 @@
         ebr_pkg::EVENT_DIVIDE_BY_ZERO};
     logic [63:0] limits[$]     = '{64'h1000, 64'h40, 64'h0, 64'hFFFF_FFFF_FFFF_FFFF};
     int          thresholds[$] = '{4, 0, 1, 15};
+    int unsigned             commits_before;
+    ebr_directed_instruction inst;
 
     quiesce();
     expected_false_alarms = 0;
@@ -631,6 +634,20 @@
     class_event(ebr_pkg::EVENT_DIVIDE_BY_ZERO, 0, 0, 1'b0, "after the masking write");
     core.csr.write(CSR_CONTROL, 64'hFF01);
     class_event(ebr_pkg::EVENT_DIVIDE_BY_ZERO, 0, 0, 1'b1, "unmasked again");
+
+    // Every event above came with nothing in flight, so a short correct path
+    // runs to commit after the register writes.
+    start_case(-1);
+    commits_before = core.commits;
+    directed.add_alu(2 * WIDTH, 1'b1);
+    inst       = directed.add_branch(1'b0, PREDICT_CORRECT, CONFIDENCE_HIGH, 1);
+    inst.label = BRANCH_LABEL;
+    directed.add_alu(2 * WIDTH, 1'b1);
+    wait_label(BRANCH_LABEL, target_branch);
+    finish_case();
+    require(core.commits - commits_before == 4 * WIDTH + 1,
+            $sformatf("event_classes: %0d commits after the filter checks, expected %0d",
+                      core.commits - commits_before, 4 * WIDTH + 1));
     read_counters();
   endtask
 
@@ -702,7 +719,11 @@
       $display("FIGURE event_to_redirect %0d", worst);
       $display("MEASURE event to redirect: %0d early recoveries, %0d to %0d cycles",
                core.event_latency.size(), best, worst);
+      $display("MEASURE early recoveries from the class 4 event: %0d", core.early_internal);
     end
+    require(core.early_unattributed == 0,
+            $sformatf("%0d early recoveries with no event behind them in the reference model",
+                      core.early_unattributed));
     require(core.event_latency.size() >= minimum,
             $sformatf("only %0d early recoveries, expected at least %0d",
                       core.event_latency.size(), minimum));
