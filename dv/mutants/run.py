@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# run.py : run mutant rows against their tests
+# ==============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+TREE = ["Makefile", "rtl", "dv", "tools"]
+
+
+def read_table(path):
+    lines = [line for line in Path(path).read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def regression_lines(path):
+    lines = []
+    for text in Path(path).read_text().splitlines():
+        text = text.split("#", 1)[0].strip()
+        if text:
+            lines.append(text)
+    return lines
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for name in TREE:
+        source = Path(name)
+        if source.is_dir():
+            shutil.copytree(source, destination / name,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, destination / name)
+
+
+def apply_row(tree, row):
+    path = tree / row["file"]
+    if not path.exists():
+        return "line gone"
+    lines = path.read_text().splitlines(keepends=True)
+
+    # Follow the line if edits above it have moved it
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].split("//", 1)[0].strip() != row["old"]:
+        matches = [index for index, text in enumerate(lines)
+                   if text.split("//", 1)[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
+
+    text = lines[number]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def run_tests(tree, folder, lines, options):
+    folder.mkdir(parents=True, exist_ok=True)
+    regression = folder / "regression.list"
+    regression.write_text("\n".join(lines) + "\n")
+    results = folder / "results.tsv"
+    results.unlink(missing_ok=True)
+    command = ["make", "-C", str(tree), "test", f"REGRESSION={regression.resolve()}",
+               f"BUILD_DIR={(folder / 'build').resolve()}", f"TEST_RESULTS={results.resolve()}",
+               "VERILATOR_LINES=none", "JOBS=1", f"TEST_TIMEOUT={options.timeout}"]
+    with open(folder / "make.log", "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    if not results.exists():
+        return ["build"]
+    return [fields.split("\t")[4] for fields in results.read_text().splitlines()]
+
+
+def verdict(outcomes):
+    if "build" in outcomes:
+        return "build error"
+    if "fail" in outcomes:
+        return "killed"
+    if "timeout" in outcomes:
+        return "timeout"
+    return "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run mutant rows against their tests.")
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--regression", default="dv/tests/regression.list")
+    parser.add_argument("--build-dir", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--ids", nargs="*", default=None)
+    options = parser.parse_args()
+
+    if not Path(options.regression).is_file():
+        sys.exit(f"regression list {options.regression} not found")
+    listed = regression_lines(options.regression)
+    build_dir = Path(options.build_dir)
+
+    # Rows whose test is in the regression list run, the others wait for it
+    runnable, waiting = [], []
+    for row in read_table(options.table):
+        if options.ids is not None and row["id"] not in options.ids:
+            continue
+        lines = [line for line in listed if row["test"] and line.split()[1] == row["test"]]
+        (runnable if lines else waiting).append((row, lines))
+    if not runnable:
+        print(f"no mutant row has a test in the regression list ({len(waiting)} waiting)")
+        print("0 killed, 0 survived")
+        return 1
+
+    # The unchanged tree must pass every test used, or a kill means nothing
+    needed = sorted({line for _, lines in runnable for line in lines})
+    baseline = run_tests(Path.cwd(), build_dir / "baseline", needed, options)
+    if any(outcome != "pass" for outcome in baseline):
+        print(f"baseline fails, see {build_dir / 'baseline'}")
+        print("0 killed, 0 survived")
+        return 1
+
+    def run_row(row, lines):
+        folder = build_dir / f"mutant_{int(row['id']):03}"
+        tree = folder / "tree"
+        copy_tree(tree)
+        problem = apply_row(tree, row)
+        if problem:
+            return row, problem
+        return row, verdict(run_tests(tree, folder, lines, options))
+
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_row, row, lines) for row, lines in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, result = future.result()
+            counts[result] = counts.get(result, 0) + 1
+            print(f"{row['id']:>3} {result:12} {row['test']:24} {row['file']}:{row['line']}",
+                  flush=True)
+    for row, _ in waiting:
+        print(f"{row['id']:>3} {'waiting':12} {row['test'] or '-':24} {row['file']}:{row['line']}")
+
+    killed = counts.get("killed", 0)
+    print(f"{killed} killed, {len(runnable) - killed} survived")
+    return 0 if killed == len(runnable) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
