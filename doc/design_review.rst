@@ -40,14 +40,14 @@ or run that covers it. A test named here is a line of
      - high
      - A mispredict on the branch of the recovery in progress is acted on
        (older or equal wins) and restarts the restore from its base.
-     - pending (early recovery not built yet)
+     - ``early_undo`` (an early recovery on a correctly predicted branch undone at each cycle of its own walk and in the cycle after the kill)
    * - DR-3
      - A flush while a mispredict is in R2, during a walk or while an event
        is in E2 lets a kill, redirect or restore leave after the flush.
      - high
      - A flush cancels R1, R2, E1, E2, the kill and redirect being loaded and
        the walk.
-     - ``flush_stages`` (flush in R1, R2, K, each walk cycle and the restore cycle), ``flush_storm``
+     - ``flush_stages`` (flush in R1, R2, K, each walk cycle and the restore cycle), ``flush_storm`` (random flushes with random events, so a flush meets E1 and E2 only by chance; no directed test of those two stages)
    * - DR-4
      - Comparing by wrap bit first and index second picks the wrong oldest
        tag across a wrap.
@@ -69,35 +69,35 @@ or run that covers it. A test named here is a line of
      - medium
      - The candidate carries its event's ROB index and is dropped when a kill
        or flush squashed the event.
-     - not built yet
+     - ``early_meeting`` (an older mispredict one cycle before, in and after the early select, and a result of the target in the select cycle)
    * - DR-7
      - An early recovery squashes its own event and trains that as a match,
        so wrong guesses raise the confidence.
      - medium
      - The causing record is kept out of squash training and is trained at
        the marked branch's resolution.
-     - not built yet
+     - ``early_undo`` (repeated wrong guesses end the predictions), ``ebr_early_recovery_tb``
    * - DR-8
      - Correct-path TLB events hold every record, and the wrong-path event
        finds none and is dropped.
      - medium
      - Predict without a free record, training lost and counted. With every
        record busy the oldest training write beats the lookup.
-     - not built yet
+     - ``records_full``, ``pointer_early`` (correct-path TLB events hold the records), ``ebr_early_recovery_tb``
    * - DR-9
      - The mispredict-under-mispredict event carried the unresolved branch's
        own ROB index, so it was always a false alarm.
      - medium
      - The event carries the ROB index, PC and history of the mispredict that
        reached the threshold.
-     - not built yet
+     - ``nested_mispredict`` (three mispredicts under an unresolved branch, trained twice, then an early recovery)
    * - DR-10
      - Output flops reset to their in-reset values, so the first cycle after
        reset could accept nothing.
      - medium
      - Output flops reset to their after-reset values and one gate each
        forces the in-reset values while the synchronized reset is low.
-     - ``random_reset`` (a full group in the first cycle after each reset), ``ebr_csr_tb`` (a register access in the first cycle after each reset)
+     - ``reset_cases`` (reset alone, during a walk, during an early recovery and with register traffic, then a group, results, an event and a register access in the first cycle after reset), ``random_reset``, ``ebr_csr_tb``
    * - SR-1
      - A mispredicted branch commits one cycle after its result and a
        younger wrong-path instruction traps or commits before the kill.
@@ -120,7 +120,7 @@ or run that covers it. A test named here is a line of
      - high
      - A new recovery cancels any restore still due, restarts the restore
        from its base and keeps rename blocked until the new restore.
-     - ``ebr_walker_tb`` (a new start in the cycle a restore is due, and a restart of the same branch), ``older_during_walk``
+     - ``early_undo`` (second recovery of a marked branch during its own walk), ``ebr_walker_tb`` (a new start in the cycle a restore is due), ``older_during_walk``
    * - SR-4
      - A conditional branch predicted not taken has no taken target, so an
        early flip to taken redirects to the fall-through.
