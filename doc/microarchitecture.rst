@@ -25,13 +25,16 @@ Rename log               ``ebr_rename_log``        log by ROB index in W banks, 
 Resolution arbiter       ``ebr_resolve``           port intake, mispredict check, oldest select,
                                                    kill tag and squash mask
 Front-end repair         ``ebr_frontend_repair``   redirect PC and front-end state
+Event collector          ``ebr_event_collector``   E1 filters, squash check, oldest event, false alarm,
+                                                   mispredict-under-mispredict counter
+Early-recovery control   ``ebr_early_recovery``    distance and indirect-target tables, E2 target pick,
+                                                   new path, event records and training
+Register block           ``ebr_csr``               register port, configuration, statistics counters
 Reset synchronizer       ``ebr_reset_sync``        two-flop release of the asynchronous reset
 RAM wrappers             ``ebr_ram_1r1w``,         flops or ASAP7 macros behind one interface
                          ``ebr_ram_1rw``
 ======================== ========================= ====================================================
 
-The wrong-path event collector, the early-recovery control and the register
-block are not built yet. Their ports exist on ebr_top and are ignored.
 
 2. Pipelines
 ============
@@ -82,6 +85,18 @@ from each bank. The last merge loads the restore output register directly,
 so a walk of *n* entries ends in cycle *t+3+ceil(n/W)*. A new recovery or a
 flush abandons the walk at any step.
 
+2.4 Early recovery
+------------------
+
+The collector picks one event in E1 and forms the table index, and both
+single-port tables are read at the clock edge. In E2 the early-recovery
+control checks the entry, subtracts the distance from the event's ROB index,
+reads the rename log entry and the branch record of the target through their
+own read ports, and registers a candidate with its new path. In R2 the
+candidate is one more leaf of the oldest select in the arbiter, so an early
+recovery reuses the kill, redirect and restore of a normal one. Training
+writes wait in the event records until a cycle without a lookup.
+
 3. Storage
 ==========
 
@@ -95,6 +110,10 @@ Checkpoint RAM               32 x 585 bits         13 ASAP7 1R1W register-file m
 Speculative and committed    2 x 576 bits          flops
 maps, working map            576 bits              flops
 Rename log                   512 x 25 bits         flops, 8 banks of 64 by ROB index
+Distance table               1024 x 11 bits        4 ASAP7 single-port macros (256 x 32)
+Indirect-target table        256 x 64 bits         2 ASAP7 single-port macros (256 x 32)
+Table valid bits             1024 + 256 bits       flops
+Event records                8                     flops
 ============================ ===================== ===========================================
 
 The small build keeps its 12 checkpoints of 520 bits in flops.
