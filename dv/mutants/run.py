@@ -71,7 +71,7 @@ def run_tests(tree, folder, lines, options):
     results.unlink(missing_ok=True)
     command = ["make", "-C", str(tree), "test", f"REGRESSION={regression.resolve()}",
                f"BUILD_DIR={(folder / 'build').resolve()}", f"TEST_RESULTS={results.resolve()}",
-               "VERILATOR_LINES=none", "JOBS=1", "PROGRAMS=", f"TEST_TIMEOUT={options.timeout}"]
+               "VERILATOR_LINES=none", "JOBS=1", "PROGRAMS=", "FORMAL_SIM_SEEDS=", f"TEST_TIMEOUT={options.timeout}"]
     with open(folder / "make.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     if not results.exists():
