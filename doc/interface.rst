@@ -81,8 +81,8 @@ Port                        Dir    Type                       Purpose
 ``execute_ebr_result_i``    in     ``resolution_t [PORTS]``   branch results
 ``ebr_core_kill_o``         out    ``kill_t``                 kill tag and squash mask
 ``ebr_fetch_redirect_o``    out    ``redirect_t``             fetch redirect with front-end state
-``core_ebr_event_i``        in     ``event_t [5]``            wrong-path events (not yet acted on)
-``csr_ebr_request_i``       in     ``csr_request_t``          register request (not yet acted on)
+``core_ebr_event_i``        in     ``event_t [5]``            wrong-path events
+``csr_ebr_request_i``       in     ``csr_request_t``          register request
 ``ebr_csr_ready_o``         out    logic                      register request accepted
 ``ebr_csr_response_o``      out    ``csr_response_t``         register read data
 =========================== ====== ========================== ======================================
@@ -204,7 +204,7 @@ Field           Width            Meaning
 ``tag``         ``tag_t``        the mispredicted branch
 ``rob``         ``rob_t``        its ROB index
 ``squash_mask`` ``TAGS``         one bit per tag index, set for squashed tags
-``early``       1                recovery started by a wrong-path event (always 0 for now)
+``early``       1                recovery started by a wrong-path event
 =============== ================ ===============================================
 
 Bit *i* of ``squash_mask`` is set for every tag index outside the circular
