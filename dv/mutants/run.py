@@ -12,6 +12,7 @@ import sys
 from pathlib import Path
 
 TREE = ["Makefile", "rtl", "dv", "tools", "formal", "sw"]
+MAX_WAIVED = 2
 
 
 def read_table(path):
@@ -104,13 +105,20 @@ def main():
     listed = regression_lines(options.regression)
     build_dir = Path(options.build_dir)
 
-    # Rows whose test is in the regression list run, the others wait for it
-    runnable, waiting = [], []
+    # Rows whose test is in the regression list run, the others wait for it.
+    # A waived row names "waived" as its test and carries its reason in the
+    # table header; at most two may be waived.
+    runnable, waiting, waived = [], [], []
     for row in read_table(options.table):
         if options.ids is not None and row["id"] not in options.ids:
             continue
+        if row["test"] == "waived":
+            waived.append(row)
+            continue
         lines = [line for line in listed if row["test"] and line.split()[1] == row["test"]]
         (runnable if lines else waiting).append((row, lines))
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} rows waived, at most {MAX_WAIVED} may be")
     if not runnable:
         print(f"no mutant row has a test in the regression list ({len(waiting)} waiting)")
         print("0 killed, 0 survived")
@@ -141,12 +149,14 @@ def main():
             counts[result] = counts.get(result, 0) + 1
             print(f"{row['id']:>3} {result:12} {row['test']:24} {row['file']}:{row['line']}",
                   flush=True)
+    for row in waived:
+        print(f"{row['id']:>3} {'waived':12} {'-':24} {row['file']}:{row['line']}")
     for row, _ in waiting:
         print(f"{row['id']:>3} {'waiting':12} {row['test'] or '-':24} {row['file']}:{row['line']}")
 
     killed = counts.get("killed", 0)
-    print(f"{killed} killed, {len(runnable) - killed} survived")
-    return 0 if killed == len(runnable) else 1
+    print(f"{killed} killed, {len(runnable) - killed} survived, {len(waived)} waived")
+    return 0 if killed == len(runnable) and not waiting else 1
 
 
 if __name__ == "__main__":
