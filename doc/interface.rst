@@ -570,6 +570,32 @@ Address Name                 Access Contents
 0x140   ``NO_RECORD``        RW     events that found no free record
 ======= ==================== ====== ======================================================
 
+The fields of ``CONTROL`` (0x000) are listed in the table below.
+
+========= ================== ===== =============================================
+Bits      Field              Reset Meaning
+========= ================== ===== =============================================
+0         ``EARLY_ENABLE``   1     predictions may start early recoveries
+15:8      ``CLASS_ENABLE``   0xFF  bit *n* accepts events of class *n*
+========= ================== ===== =============================================
+
+``NULL_PAGE_LIMIT`` (0x008) holds one 64-bit field. A null-page event is
+accepted when its address is below it. The reset value is 0x1000.
+
+The fields of ``THRESHOLDS`` (0x010) are listed in the table below.
+
+========= ====================== ===== =========================================
+Bits      Field                  Reset Meaning
+========= ====================== ===== =========================================
+3:0       ``NESTED_THRESHOLD``   3     mispredicts under an unresolved branch
+                                       that raise an event of class 4
+11:8      ``TLB_THRESHOLD``      4     outstanding TLB misses that make a TLB
+                                       event acceptable
+========= ====================== ===== =========================================
+
+Each counter (0x100 to 0x140) holds one 64-bit field, described in the
+register table above, with reset value 0.
+
 The table lists the reset values. Bits not named read 0.
 
 ==================== ====================
