@@ -346,7 +346,7 @@ module ebr_top
     statistics_r.early_recovery     = resolve_recovery_r2.valid & resolve_recovery_r2.early;
     statistics_r.early_confirmed    = confirmed_r1;
     statistics_r.early_undone       = resolve_recovery_r2.valid &
-                                             ~resolve_recovery_r2.early & undone_r2;
+                                      ~resolve_recovery_r2.early & undone_r2;
     statistics_r.false_alarm        = collector_csr_false_alarm_e1;
     statistics_r.events_dropped     = collector_csr_dropped_e1;
     statistics_r.record_unavailable = early_csr_no_record_e2;
