@@ -408,12 +408,21 @@ commit. Early recovery never changes architectural state.
 8.2 Mispredict under mispredict
 -------------------------------
 
+The collector sees the oldest unresolved branch one cycle late. In cycle
+*c* it is the oldest branch that was live and unresolved or marked at the
+start of cycle *c-1*, so the results, kills, commits and allocations of
+cycle *c-1* are not yet seen in cycle *c*. No branch is seen in the cycle
+after a flush or in the first cycle after reset. The late view keeps the
+128-entry search off the result ports, and it is safe for both uses below:
+a branch that the view still shows after a kill is younger than that kill's
+winner, and every event younger than the winner is dropped in E1.
+
 A counter rises by one for each normal recovery (``kill.early`` low) whose
-branch has an older unresolved branch, with the oldest unresolved branch
-taken at the start of the R2 cycle. When the oldest unresolved branch
-changes, the counter clears first. When the counter reaches the threshold,
-an event of class 4 is raised with the ROB index, PC and folded history of
-the mispredicted branch that reached it, and the counter clears. This event
+branch is younger than the oldest unresolved branch seen in its R2 cycle.
+When the oldest unresolved branch seen changes, the counter clears first.
+When the counter reaches the threshold, an event of class 4 is raised with
+the ROB index, PC and folded history of the mispredicted branch that reached
+it, and the counter clears. This event
 enters E1 in the kill cycle (cycle *t+2* of that branch's result) beside the
 port events. The threshold is reached when the count is at least
 the threshold, so a threshold of 0 acts as 1. The class enable mask applies
@@ -442,9 +451,9 @@ comes in cycle *e*. Of the events left, the oldest by ROB index is taken and
 the others are dropped and counted. Of two events with one ROB index, the one
 on the lower port wins, and the internal event of class 4 comes last. An
 event presented in the cycle after a flush finds no live branch and is
-counted as a false alarm. The event is a false alarm when no
-unresolved branch (unresolved or marked) older than its instruction is live
-at the start of cycle *e*. A false alarm is counted and nothing else
+counted as a false alarm. The event is a false alarm when no branch is
+seen in cycle *e* (section 8.2) or the oldest unresolved branch seen is not
+older than its instruction. A false alarm is counted and nothing else
 happens.
 
 The table index is ``pc[10:1] XOR folded_history`` (10 bits) for the
