@@ -180,7 +180,9 @@ def candidates(root, units, taken):
                 if GENERATE.search(code):
                     continue
 
-                if not code.strip() or SKIP.match(code) or (relative, number) in taken:
+                words = " ".join(code.split())
+                if (not code.strip() or SKIP.match(code) or (relative, number) in taken
+                        or (relative, words) in taken):
                     continue
                 key = f"{relative}:{number}"
                 if CONTROL.search(code) and faults(code, CONTROL_OPERATORS):
@@ -217,7 +219,9 @@ def main():
     if table.exists():
         lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
         rows = list(csv.DictReader(lines))
+    # A row's line is taken by number and by text, since edits move lines
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken |= {(row["file"], " ".join(row["old"].split())) for row in rows}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
 
     control, data = candidates(root, options.units, taken)
@@ -240,8 +244,12 @@ def main():
         print(f"{next_id:3} {name:20} {key}")
         next_id += 1
 
+    # Comment lines of an existing table (waiver reasons) are kept
+    header = HEADER
+    if table.exists():
+        header = [line for line in table.read_text().splitlines() if line.startswith("#")]
     with open(table, "w", newline="") as output:
-        output.write("\n".join(HEADER) + "\n")
+        output.write("\n".join(header) + "\n")
         writer = csv.DictWriter(output, fieldnames=COLUMNS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

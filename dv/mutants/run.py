@@ -13,6 +13,7 @@ from pathlib import Path
 
 TREE = ["Makefile", "rtl", "dv", "tools", "formal", "sw"]
 MAX_WAIVED = 2
+REQUIRED_ROWS = 30
 
 
 def read_table(path):
@@ -42,25 +43,63 @@ def copy_tree(destination):
             shutil.copy2(source, destination / name)
 
 
+def is_word(character):
+    return character.isalnum() or character in "_$'"
+
+
+def code_tokens(text):
+    """Characters of the code outside comments, with white space kept only as
+    one blank between two word characters, and the offset of each in the text."""
+    characters, offsets = [], []
+    index = 0
+    pending_space = False
+    while index < len(text):
+        if text.startswith("//", index):
+            index = text.find("\n", index)
+            if index < 0:
+                break
+            continue
+        if text[index].isspace():
+            pending_space = True
+            index += 1
+            continue
+        if pending_space and characters and is_word(characters[-1]) and is_word(text[index]):
+            characters.append(" ")
+            offsets.append(index)
+        pending_space = False
+        characters.append(text[index])
+        offsets.append(index)
+        index += 1
+    return "".join(characters), offsets
+
+
 def apply_row(tree, row):
     path = tree / row["file"]
     if not path.exists():
         return "line gone"
-    lines = path.read_text().splitlines(keepends=True)
+    text = path.read_text()
 
-    # Follow the line if edits above it have moved it
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].split("//", 1)[0].strip() != row["old"]:
-        matches = [index for index, text in enumerate(lines)
-                   if text.split("//", 1)[0].strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
+    # The old code is looked up with white space folded, so alignment or a
+    # statement that the formatter wrapped differently does not lose a row.
+    # Of several places, the one nearest the row's line number is taken.
+    code, offsets = code_tokens(text)
+    old = code_tokens(row["old"])[0]
+    places = []
+    found = code.find(old)
+    while found >= 0:
+        after = found + len(old)
+        if ((found == 0 or not (is_word(code[found - 1]) and is_word(old[0]))) and
+                (after == len(code) or not (is_word(code[after]) and is_word(old[-1])))):
+            places.append(found)
+        found = code.find(old, found + 1)
+    if not places:
+        return "line gone"
+    wanted = int(row["line"])
+    place = min(places, key=lambda item: abs(text.count("\n", 0, offsets[item]) + 1 - wanted))
 
-    text = lines[number]
-    indent = text[:len(text) - len(text.lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
+    begin = offsets[place]
+    end = offsets[place + len(old) - 1] + 1
+    path.write_text(text[:begin] + row["new"] + text[end:])
     return None
 
 
@@ -154,9 +193,17 @@ def main():
     for row, _ in waiting:
         print(f"{row['id']:>3} {'waiting':12} {row['test'] or '-':24} {row['file']}:{row['line']}")
 
+    # A row whose line is gone or that does not build leaves the count by the
+    # table's own rule; later draws add rows until enough remain.
     killed = counts.get("killed", 0)
-    print(f"{killed} killed, {len(runnable) - killed} survived, {len(waived)} waived")
-    return 0 if killed == len(runnable) and not waiting else 1
+    left = counts.get("line gone", 0) + counts.get("build error", 0)
+    survived = len(runnable) - killed - left
+    active = killed + survived + len(waived)
+    print(f"{killed} killed, {survived} survived, {len(waived)} waived, {left} left the table")
+    if active < REQUIRED_ROWS:
+        print(f"only {active} rows remain, {REQUIRED_ROWS} are needed: draw more with draw.py")
+        return 1
+    return 0 if survived == 0 and not waiting else 1
 
 
 if __name__ == "__main__":
