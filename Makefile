@@ -46,6 +46,8 @@ include dv/coverage/coverage.mk
 # Lint waivers
 # ------------------------------------------------------------------------------
 VERILATOR_WAIVERS := rtl/lint/ebr_waivers.vlt
+FORMAT_FLAGS      := rtl/lint/verible_format.flags
+FORMAT_SOURCES    := $(sort $(wildcard rtl/*/*.sv rtl/config/*/*.sv dv/checkers/*.sv))
 SLANG_FLAGS       := -Wextra -Wpedantic -Werror
 # Width casts that do nothing in one build are needed in another
 SLANG_FLAGS       += -Wno-useless-cast
@@ -68,10 +70,11 @@ VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: help lint elab test mutants
+.PHONY: help lint lint-format format elab test mutants
 
 help:
-	@echo "make lint     Verilator -Wall and slang on every build"
+	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
+	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make mutants  mutant rows whose unit tests run in CI"
@@ -80,7 +83,19 @@ help:
 	@echo "make formal   proofs on the formal build and their simulation run"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Every RTL file and bound checker must be left unchanged by the formatter
+lint-format:
+	@status=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "lint: $$file is not formatted (make format)"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_SOURCES)
 
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(RTL_SOURCES_$*)
