@@ -408,18 +408,17 @@ commit. Early recovery never changes architectural state.
 8.2 Mispredict under mispredict
 -------------------------------
 
-The collector sees the oldest unresolved branch one cycle late. In cycle
-*c* it is the oldest branch that was live and unresolved or marked at the
-start of cycle *c-1*, so the results, kills, commits and allocations of
-cycle *c-1* are not yet seen in cycle *c*. No branch is seen in the cycle
-after a flush or in the first cycle after reset. The late view keeps the
-128-entry search off the result ports, and it is safe for both uses below:
-a branch that the view still shows after a kill is younger than that kill's
-winner, and every event younger than the winner is dropped in E1.
+The collector keeps a registered copy of the oldest unresolved branch, so
+that the search over all tags stays out of E1. In cycle *c* the copy holds
+the oldest live branch that was unresolved or marked at the start of cycle
+*c-1*. When there is none, it holds the first branch of the group accepted
+in cycle *c-1*, if that group has one. The results, recoveries decided in
+R2 and commits of cycle *c-1* are not yet seen. The copy holds no branch in
+the cycle after a flush or in the first cycle after reset.
 
 A counter rises by one for each normal recovery (``kill.early`` low) whose
-branch is younger than the oldest unresolved branch seen in its R2 cycle.
-When the oldest unresolved branch seen changes, the counter clears first.
+branch is younger than the branch in the copy in its R2 cycle. When the
+branch in the copy changes, the counter clears first.
 When the counter reaches the threshold, an event of class 4 is raised with
 the ROB index, PC and folded history of the mispredicted branch that reached
 it, and the counter clears. This event
@@ -449,12 +448,13 @@ In E1 an event is dropped when a recovery decided in R2 in cycles *e-2*, *e-1*
 or *e* has a branch older than the event's instruction, or when a flush
 comes in cycle *e*. Of the events left, the oldest by ROB index is taken and
 the others are dropped and counted. Of two events with one ROB index, the one
-on the lower port wins, and the internal event of class 4 comes last. An
-event presented in the cycle after a flush finds no live branch and is
-counted as a false alarm. The event is a false alarm when no branch is
-seen in cycle *e* (section 8.2) or the oldest unresolved branch seen is not
-older than its instruction. A false alarm is counted and nothing else
-happens.
+on the lower port wins, and the internal event of class 4 comes last. The
+event is a false alarm when the copy of section 8.2 holds no branch in
+cycle *e* or its branch is not older than the event's instruction. A false
+alarm is counted and nothing else happens. A result presented in cycle
+*e-1* is not yet seen, so an event whose only older unresolved branch
+resolved in *e-1* is not a false alarm. It takes a record and is trained as
+any other event.
 
 The table index is ``pc[10:1] XOR folded_history`` (10 bits) for the
 distance table. The indirect-target table uses the low 8 bits of the same
