@@ -288,6 +288,15 @@ package ebr_ref_model_pkg;
     bit                nested_oldest_valid;
     int                nested_oldest;
 
+    // Oldest open branch as the collector sees it in this cycle, and the one
+    // found at the start of this cycle, which it sees in the next
+    bit                oldest_seen_valid;
+    int                oldest_seen_tag;
+    int                oldest_seen_rob;
+    bit                oldest_start_valid;
+    int                oldest_start_tag;
+    int                oldest_start_rob;
+
     // R2 winners of this cycle (0) and the two before, as ROB positions
     bit                decision_valid[3];
     int                decision_rob[3];
@@ -372,6 +381,12 @@ package ebr_ref_model_pkg;
       nested_count          = 0;
       nested_oldest_valid   = 1'b0;
       nested_oldest         = 0;
+      oldest_seen_valid     = 1'b0;
+      oldest_seen_tag       = 0;
+      oldest_seen_rob       = 0;
+      oldest_start_valid    = 1'b0;
+      oldest_start_tag      = 0;
+      oldest_start_rob      = 0;
       for (int age = 0; age < 3; age++) begin
         decision_valid[age] = 1'b0;
         decision_rob[age]   = 0;
@@ -838,11 +853,12 @@ package ebr_ref_model_pkg;
         for (int id = 0; id < CHECKPOINTS; id++) begin
           checkpoint_valid[id] = 1'b0;
         end
-        pointer_valid     = 1'b0;
-        replay_counter    = 0;
-        recovery_active   = 1'b0;
-        recovery_in_kill  = 1'b0;
-        restore_scheduled = 1'b0;
+        pointer_valid      = 1'b0;
+        replay_counter     = 0;
+        oldest_start_valid = 1'b0;
+        recovery_active    = 1'b0;
+        recovery_in_kill   = 1'b0;
+        restore_scheduled  = 1'b0;
         next_queue.delete();
         restore_next.valid         = 1'b1;
         restore_next.map           = committed_map;
@@ -884,6 +900,13 @@ package ebr_ref_model_pkg;
       head_begin     = head_tag;
       rob_head_begin = rob_head;
       record_begin   = event_record;
+
+      // The collector sees the oldest open branch one cycle late
+      oldest_seen_valid = oldest_start_valid;
+      oldest_seen_tag   = oldest_start_tag;
+      oldest_seen_rob   = oldest_start_rob;
+      oldest_open(oldest_start_valid, oldest_start_tag);
+      oldest_start_rob  = branch_record[oldest_start_tag % TAGS].rob;
       for (int number = 0; number < COUNTERS; number++) begin
         counter_step[number] = 0;
       end
@@ -935,8 +958,6 @@ package ebr_ref_model_pkg;
       bit                all_busy;
       bit                forced_write;
       bit                lookup_wanted;
-      bit                oldest_valid;
-      int                oldest;
       model_lookup_t     lookup_next;
       bit                candidate_next_valid;
       model_mispredict_t candidate_next;
@@ -949,19 +970,19 @@ package ebr_ref_model_pkg;
       end
       forced_write = all_busy && (write_record >= 0);
 
-      // Oldest open branch, which clears the nested count when it changes
-      oldest_open(oldest_valid, oldest);
-      if (oldest_valid != nested_oldest_valid || (oldest_valid && oldest != nested_oldest)) begin
+      // The nested count clears when the oldest open branch seen changes
+      if (oldest_seen_valid != nested_oldest_valid ||
+          (oldest_seen_valid && oldest_seen_tag != nested_oldest)) begin
         nested_count = 0;
       end
-      nested_oldest_valid = oldest_valid;
-      nested_oldest       = oldest;
+      nested_oldest_valid = oldest_seen_valid;
+      nested_oldest       = oldest_seen_tag;
 
       // Outcome of the R2 winner
       decision_valid[0] = winner_found;
       decision_rob[0]   = winner_record.rob;
       if (winner_found) begin
-        recovery_outcome(winner, winner_record, mask, oldest_valid, oldest);
+        recovery_outcome(winner, winner_record, mask, oldest_seen_valid, oldest_seen_tag);
       end
 
       // Outcome of marked branches in R1
@@ -1365,13 +1386,7 @@ package ebr_ref_model_pkg;
       end
       counter_step[COUNT_EVENTS_DROPPED] += left.size() - 1;
 
-      false_alarm = 1'b1;
-      for (int tag_index = 0; tag_index < TAGS; tag_index++) begin
-        if (live_begin[tag_index] && !resolved_begin[tag_index] &&
-            rob_before(branch_record[tag_index].rob, taken.rob)) begin
-          false_alarm = 1'b0;
-        end
-      end
+      false_alarm = !oldest_seen_valid || !rob_before(oldest_seen_rob, taken.rob);
       if (trace) begin
         $display("MODEL cycle %0d E1 event class %0d from source %0d at ROB %0d%s%s", cycle,
                  taken.event_class, taken.source, taken.rob, false_alarm ? ", false alarm" : "",
