@@ -90,6 +90,7 @@ module ebr_tb;
 
   `include "ebr_tb_directed.svh"
   `include "ebr_tb_early.svh"
+  `include "ebr_tb_closure.svh"
 
   // ==========================================================================
   // Cycle step at the falling edge
@@ -356,7 +357,7 @@ module ebr_tb;
       "committed_base", "flush_stages", "flush_reuse", "commit_gap", "stale_tag_reuse",
       "conditional_target", "early_meeting", "early_undo", "early_targets", "ras_underflow",
       "records_full", "nested_mispredict", "event_classes", "null_trap",
-      "reset_cases": return 1'b1;
+      "reset_cases", "oldest_view", "early_leaf", "early_flush": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -424,7 +425,7 @@ module ebr_tb;
         knobs.tlb_event_permille      = 40;
       end
       "early_meeting", "early_undo", "early_targets", "records_full", "nested_mispredict",
-      "event_classes", "null_trap": begin
+      "event_classes", "null_trap", "oldest_view", "early_leaf", "early_flush": begin
         directed_knobs();
       end
       "ras_underflow": begin
@@ -532,6 +533,9 @@ module ebr_tb;
       "event_classes":         test_event_classes();
       "null_trap":             test_null_trap();
       "reset_cases":           test_reset_cases();
+      "oldest_view":           test_oldest_view();
+      "early_leaf":            test_early_leaf();
+      "early_flush":           test_early_flush();
       "random_reset": begin
         fork
           reset_storm(300, 900);
