@@ -47,7 +47,7 @@ or run that covers it. A test named here is a line of
      - high
      - A flush cancels R1, R2, E1, E2, the kill and redirect being loaded and
        the walk.
-     - ``flush_stages`` (flush in R1, R2, K, each walk cycle and the restore cycle), ``flush_storm`` (random flushes with random events, so a flush meets E1 and E2 only by chance; no directed test of those two stages)
+     - ``flush_stages`` (flush in R1, R2, K, each walk cycle and the restore cycle), ``early_flush`` (flush in E1, E2 and the R2 cycle of an early candidate, and in the cycle of a marked branch's result), ``flush_storm`` (random flushes with random events)
    * - DR-4
      - Comparing by wrap bit first and index second picks the wrong oldest
        tag across a wrap.
@@ -69,7 +69,7 @@ or run that covers it. A test named here is a line of
      - medium
      - The candidate carries its event's ROB index and is dropped when a kill
        or flush squashed the event.
-     - ``early_meeting`` (an older mispredict one cycle before, in and after the early select, and a result of the target in the select cycle)
+     - ``early_meeting`` (an older mispredict one cycle before, in and after the early select, and a result of the target in the select cycle), ``early_leaf`` (a mispredict between the target and the event in the select cycle, with every other port mispredicting)
    * - DR-7
      - An early recovery squashes its own event and trains that as a match,
        so wrong guesses raise the confidence.
