@@ -67,8 +67,8 @@ The table follows a result presented in cycle *t*.
 Cycle  Work
 ====== ==================================================================================
 t      R1: record read per port, live check, mispredict check, resolved mark
-t+1    R2: live and in-progress checks, oldest select, winner record read, squash mask,
-       checkpoint read and hit check; recovery applied to queue, policy and walker
+t+1    R2: live checks, oldest select, winner record read, squash mask, checkpoint
+       read and hit check; recovery applied to queue, policy and walker
 t+2    K: kill and redirect visible, rename block high, base map chosen
 t+3    restore pulse when no replay is needed
 ====== ==================================================================================
@@ -76,7 +76,53 @@ t+3    restore pulse when no replay is needed
 The R1 read of each port takes only the current direction, target and kind of
 the record. The full record of the winner is read once in R2.
 
-2.3 Restore
+2.3 Recovery in progress
+------------------------
+
+The interface specification drops a mispredict in R2 when it is younger
+than the recovery in progress (section 4.1). The arbiter has no separate
+term for this rule, because the live check in R2 enforces it. A recovery at
+branch P clears, at the end of its R2 cycle, the live bit of every tag
+index outside the range from the queue head to P, including indices that
+rename fills in that cycle. Rename block is high from the next cycle until
+the restore cycle, so no tag is handed out while P is in progress, and a
+leaf younger than P finds its tag index not live. The check by index alone
+is exact, because two live tags never share an index and a result for a
+squashed tag comes no later than one cycle after its kill, before the index
+can be handed out again.
+
+The table works through the cases in which the two checks could differ.
+
+.. list-table:: Cases in which the two checks could differ
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome of the live check
+   * - Mispredict whose R1 is the R2 cycle of an older recovery P
+     - Its tag was cleared at the edge that ended P's R2, so it is dropped in
+       its own R2.
+   * - Younger mispredict during P's walk
+     - Its tag was cleared with P's squash and no tag is handed out while
+       rename is blocked, so it is dropped in R1 or R2.
+   * - Flush during P's walk
+     - Every live bit is cleared and the flush cancels R2.
+   * - Tags handed out again after P's restore
+     - Rename unblocks in the restore cycle, when P is no longer in progress,
+       so neither check applies to them.
+   * - Early candidate younger than P
+     - Its event is younger still and was dropped in E1 or E2, and its target
+       tag is not live.
+   * - Mispredict on P itself (a marked branch resolving against its new
+       path)
+     - P survives its own squash, so the mispredict is kept and acted on, as
+       finding DR-2 of the design review requires.
+
+The arbiter's bound checker asserts that no eligible leaf is younger than
+the last recovery for as long as no younger tag is live, a window that
+contains every cycle in which rename is blocked for it.
+
+2.4 Restore
 -----------
 
 The restore engine loads its working map in K, either from the checkpoint
@@ -85,7 +131,7 @@ from each bank. The last merge loads the restore output register directly,
 so a walk of *n* entries ends in cycle *t+3+ceil(n/W)*. A new recovery or a
 flush abandons the walk at any step.
 
-2.4 Early recovery
+2.5 Early recovery
 ------------------
 
 The collector picks one event in E1 and forms the table index, and both

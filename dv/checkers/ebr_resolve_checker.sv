@@ -16,7 +16,6 @@ module ebr_resolve_checker
   input tag_mask_t                     boq_live_q,
   input tag_t                          boq_head_q,
   input tag_t                          resolve_boq_winner_r2,
-  input logic                          walker_block_q,
   input logic                          rob_flush,
   input recovery_t                     resolve_recovery_r2,
   input kill_t                         resolve_kill_q,
@@ -89,8 +88,6 @@ module ebr_resolve_checker
   cover_t [PORTS-1:0]     model_covering_q;
   logic [PORTS-1:0]       model_taken_q;
   pc_t  [PORTS-1:0]       model_target_q;
-  logic                   model_progress_valid_q;
-  tag_t                   model_progress_tag_q;
 
   logic [PORTS-1:0]       model_eligible;
   logic                   model_found;
@@ -128,10 +125,6 @@ module ebr_resolve_checker
     model_best  = 0;
     for (int port = 0; port < PORTS; port++) begin
       model_eligible[port] = model_valid_q[port] && boq_live_q[model_tag_q[port].index];
-      if (walker_block_q && model_progress_valid_q
-          && strictly_younger(model_tag_q[port], model_progress_tag_q)) begin
-        model_eligible[port] = 1'b0;
-      end
       if (model_eligible[port]) begin
         if (!model_found || strictly_younger(model_tag_q[model_best], model_tag_q[port])) begin
           model_best = port;
@@ -151,9 +144,7 @@ module ebr_resolve_checker
 
     model_early_kept = early_resolve_candidate_q.valid && model_slot_free
                     && boq_live_q[early_resolve_candidate_q.tag.index]
-                    && boq_resolve_early_state_r2 == STATE_UNRESOLVED
-                    && !(walker_block_q && model_progress_valid_q
-                         && strictly_younger(early_resolve_candidate_q.tag, model_progress_tag_q));
+                    && boq_resolve_early_state_r2 == STATE_UNRESOLVED;
     for (int port = 0; port < PORTS; port++) begin
       if (execute_resolve_result_r1[port].valid
           && execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag) begin
@@ -177,15 +168,40 @@ module ebr_resolve_checker
     end
   end
 
+  // ==========================================================================
+  // Recovery in progress
+  // ==========================================================================
+  // The model has no filter against the recovery in progress, because the
+  // live check carries it. The window below opens at each recovery and stays
+  // open until its branch leaves the queue or a younger tag is live again,
+  // which covers every cycle in which rename is blocked for it. No kept leaf
+  // may be younger than that branch inside the window.
+  logic progress_open_q;
+  tag_t progress_tag_q;
+  logic progress_passed;
+
+  always_comb begin
+    progress_passed = !boq_live_q[progress_tag_q.index];
+    for (int index = 0; index < TAGS; index++) begin
+      if (boq_live_q[index]
+          && head_distance(index, boq_head_q.index)
+             > head_distance(int'(progress_tag_q.index), boq_head_q.index)) begin
+        progress_passed = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      model_progress_valid_q <= 1'b0;
-      model_progress_tag_q   <= '0;
+      progress_open_q <= 1'b0;
+      progress_tag_q  <= '0;
     end else if (rob_flush) begin
-      model_progress_valid_q <= 1'b0;
+      progress_open_q <= 1'b0;
     end else if (model_recovery) begin
-      model_progress_valid_q <= 1'b1;
-      model_progress_tag_q   <= model_winner_tag;
+      progress_open_q <= 1'b1;
+      progress_tag_q  <= model_winner_tag;
+    end else if (progress_passed) begin
+      progress_open_q <= 1'b0;
     end
   end
 
@@ -315,6 +331,25 @@ module ebr_resolve_checker
   end
 
   // ==========================================================================
+  // Recovery in progress
+  // ==========================================================================
+  for (genvar port = 0; port < PORTS; port++) begin : g_progress
+    a_progress_port : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      progress_open_q && !progress_passed && model_eligible[port]
+      |-> !strictly_younger(model_tag_q[port], progress_tag_q)
+    ) else $error("port %0d kept tag %0h, younger than the recovery of %0h",
+                  port, $sampled(model_tag_q[port]), $sampled(progress_tag_q));
+  end
+
+  a_progress_early : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    progress_open_q && !progress_passed && model_early_kept
+    |-> !strictly_younger(early_resolve_candidate_q.tag, progress_tag_q)
+  ) else $error("early candidate %0h kept, younger than the recovery of %0h",
+                $sampled(early_resolve_candidate_q.tag), $sampled(progress_tag_q));
+
+  // ==========================================================================
   // Squash mask
   // ==========================================================================
   a_squash_mask : assert property (
@@ -369,7 +404,6 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .boq_live_q                    (boq_live_q),
   .boq_head_q                    (boq_head_q),
   .resolve_boq_winner_r2         (resolve_boq_winner_r2),
-  .walker_block_q                (walker_block_q),
   .rob_flush                     (rob_flush),
   .resolve_recovery_r2           (resolve_recovery_r2),
   .resolve_kill_q                (resolve_kill_q),

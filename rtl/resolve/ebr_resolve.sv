@@ -28,8 +28,7 @@ module ebr_resolve
   input  branch_state_e                 boq_resolve_early_state_r2,
   output marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
 
-  // Walker and commit
-  input  logic                          walker_block_q,
+  // Commit
   input  logic                          rob_flush,
 
   // Recovery and kill
@@ -133,21 +132,18 @@ module ebr_resolve
   end
 
   // ==========================================================================
-  // R2: liveness and recovery in progress
+  // R2: liveness
   // ==========================================================================
-  logic             progress_valid_q;
-  tag_t             progress_tag_q;
   logic [PORTS-1:0] eligible_r2;
 
-  // A candidate equal to the recovery in progress is kept, because a marked
-  // branch that resolves against its new path must be recovered again.
+  // There is no separate filter against the recovery in progress. Its R2
+  // edge squashed every younger tag and rename stays blocked until its
+  // restore, so the live check drops those. A mispredict on the recovery's
+  // own branch stays live and is kept.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       eligible_r2[port] = candidate_valid_q[port]
-                        & boq_live_q[candidate_q[port].tag.index]
-                        & ~(walker_block_q
-                          & progress_valid_q
-                          & tag_older(progress_tag_q, candidate_q[port].tag));
+                        & boq_live_q[candidate_q[port].tag.index];
     end
   end
 
@@ -191,10 +187,7 @@ module ebr_resolve
                        & boq_live_q[early_resolve_candidate_q.tag.index]
                        & (boq_resolve_early_state_r2 == STATE_UNRESOLVED)
                        & ~early_result_r2
-                       & ~early_evidence_squashed_r2
-                       & ~(walker_block_q
-                         & progress_valid_q
-                         & tag_older(progress_tag_q, early_resolve_candidate_q.tag));
+                       & ~early_evidence_squashed_r2;
 
   always_comb begin
     early_leaf_r2.tag        = early_resolve_candidate_q.tag;
@@ -326,26 +319,6 @@ module ebr_resolve
       resolve_checkpoint_covering_r2[port] = leaf_r2[port].covering;
       resolve_frontend_pc_r2[port]         = leaf_r2[port].pc;
       resolve_frontend_compressed_r2[port] = leaf_r2[port].compressed;
-    end
-  end
-
-  // ==========================================================================
-  // Recovery in progress
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      progress_valid_q <= 1'b0;
-      progress_tag_q   <= '0;
-    end else begin
-      if (rob_flush) begin
-        progress_valid_q <= 1'b0;
-      end else if (resolve_recovery_r2.valid) begin
-        progress_valid_q <= 1'b1;
-      end
-
-      if (resolve_recovery_r2.valid) begin
-        progress_tag_q <= winner_tag_r2;
-      end
     end
   end
 

@@ -220,7 +220,6 @@ module ebr_top
     .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
     .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),
     .resolve_early_marked_r1       (resolve_early_marked_r1),
-    .walker_block_q                (walker_block_q),
     .rob_flush                     (rob_flush),
     .resolve_recovery_r2           (resolve_recovery_r2),
     .resolve_kill_q                (resolve_kill_q),
