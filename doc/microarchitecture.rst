@@ -76,7 +76,33 @@ t+3    restore pulse when no replay is needed
 The R1 read of each port takes only the current direction, target and kind of
 the record. The full record of the winner is read once in R2.
 
-2.3 Recovery in progress
+2.3 Oldest select
+-----------------
+
+The oldest select in R2 has ``PORTS + 1`` leaves: one per resolution port
+and, last, the early-recovery candidate. The table gives the condition under
+which each leaf is eligible.
+
+=================== ==========================================================================
+Leaf                Eligible when
+=================== ==========================================================================
+port *p*            a mispredict from port *p* was registered in R1 and its tag is still live
+early candidate     the candidate is valid, its tag is live and unresolved, no result for
+                    that tag is presented in the same cycle, and no eligible port leaf has a
+                    ROB index older than the event's
+=================== ==========================================================================
+
+Every pair of leaves is compared straight from registers while the live
+checks run, and the oldest eligible leaf wins as a one-hot vector. Of two
+leaves with one tag the lower one wins, so a result beats the early
+candidate for the same branch. The checkpoint store runs the hit check of
+every leaf and reads the RAM whenever any leaf holds a candidate, with the
+address picked by the one-hot winner. The front-end repair adds the
+instruction length to the PC of every leaf and picks the winner's
+fall-through the same way. The early candidate reaches both through its own
+leaf, as a port mispredict does, and is never displaced by port traffic.
+
+2.4 Recovery in progress
 ------------------------
 
 The interface specification drops a mispredict in R2 when it is younger
@@ -122,7 +148,7 @@ The arbiter's bound checker asserts that no eligible leaf is younger than
 the last recovery for as long as no younger tag is live, a window that
 contains every cycle in which rename is blocked for it.
 
-2.4 Restore
+2.5 Restore
 -----------
 
 The restore engine loads its working map in K, either from the checkpoint
@@ -131,7 +157,7 @@ from each bank. The last merge loads the restore output register directly,
 so a walk of *n* entries ends in cycle *t+3+ceil(n/W)*. A new recovery or a
 flush abandons the walk at any step.
 
-2.5 Early recovery
+2.6 Early recovery
 ------------------
 
 The collector picks one event in E1 and forms the table index, and both
@@ -139,9 +165,10 @@ single-port tables are read at the clock edge. In E2 the early-recovery
 control checks the entry, subtracts the distance from the event's ROB index,
 reads the rename log entry and the branch record of the target through their
 own read ports, and registers a candidate with its new path. In R2 the
-candidate is one more leaf of the oldest select in the arbiter, so an early
-recovery reuses the kill, redirect and restore of a normal one. Training
-writes wait in the event records until a cycle without a lookup.
+candidate is the last leaf of the oldest select in the arbiter (section
+2.3), so an early recovery reuses the kill, redirect and restore of a normal
+one. Training writes wait in the event records until a cycle without a
+lookup.
 
 3. Storage
 ==========

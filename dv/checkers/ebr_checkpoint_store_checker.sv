@@ -6,20 +6,25 @@ module ebr_checkpoint_store_checker
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input logic                    clk_i,
-  input logic                    rst_ni,
-  input logic                    forced_any_a,
-  input logic                    free_any_a,
-  input logic                    allocate_a,
-  input logic [CHECKPOINTS-1:0]  allocate_mask_a,
-  input logic [CHECKPOINTS-1:0]  checkpoint_valid_q,
-  input logic                    read_enable_r2,
-  input logic [CHECKPOINT_W-1:0] read_address_r2,
-  input logic                    write_enable,
-  input logic [CHECKPOINT_W-1:0] write_address,
-  input recovery_t               resolve_recovery_r2,
-  input logic                    checkpoint_walker_hit_k
+  input logic                      clk_i,
+  input logic                      rst_ni,
+  input logic                      forced_any_a,
+  input logic                      free_any_a,
+  input logic                      allocate_a,
+  input logic   [CHECKPOINTS-1:0]  allocate_mask_a,
+  input logic   [CHECKPOINTS-1:0]  checkpoint_valid_q,
+  input logic                      read_enable_r2,
+  input logic   [CHECKPOINT_W-1:0] read_address_r2,
+  input logic                      write_enable,
+  input logic   [CHECKPOINT_W-1:0] write_address,
+  input recovery_t                 resolve_recovery_r2,
+  input logic   [PORTS:0]          resolve_winner_onehot_r2,
+  input cover_t [PORTS:0]          resolve_checkpoint_covering_r2,
+  input logic   [PORTS:0]          candidate_hit_r2,
+  input logic                      checkpoint_walker_hit_k
 );
+
+  localparam int unsigned LEAVES = PORTS + 1;
 
   default clocking checker_clock @(posedge clk_i);
   endclocking
@@ -65,6 +70,26 @@ module ebr_checkpoint_store_checker
   ) else $error("checkpoint read at %0d, winner covered by %0d",
                 $sampled(read_address_r2), $sampled(resolve_recovery_r2.covering.id));
 
+  // Every leaf of the select, the early candidate included, reads its own
+  // covering checkpoint when it wins
+  winner_onehot: assert property ($onehot0(resolve_winner_onehot_r2))
+    else $error("winner leaves %b not one-hot", $sampled(resolve_winner_onehot_r2));
+
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    read_is_leaf: assert property (
+      resolve_recovery_r2.valid && resolve_winner_onehot_r2[leaf]
+      |-> read_enable_r2
+       && (read_address_r2 == resolve_checkpoint_covering_r2[leaf].id)
+       && (resolve_recovery_r2.covering == resolve_checkpoint_covering_r2[leaf])
+    ) else $error("leaf %0d won, checkpoint read at %0d, leaf covered by %0d", leaf,
+                  $sampled(read_address_r2), $sampled(resolve_checkpoint_covering_r2[leaf].id));
+
+    hit_is_leaf: assert property (
+      resolve_recovery_r2.valid && resolve_winner_onehot_r2[leaf]
+      |=> checkpoint_walker_hit_k == $past(candidate_hit_r2[leaf])
+    ) else $error("restore hit differs from the hit check of leaf %0d", leaf);
+  end
+
   capture_after_allocation: assert property (write_enable |-> $past(allocate_a))
     else $error("capture without an allocation in the previous cycle");
 
@@ -74,17 +99,20 @@ module ebr_checkpoint_store_checker
 endmodule : ebr_checkpoint_store_checker
 
 bind ebr_checkpoint_store ebr_checkpoint_store_checker u_checkpoint_store_checker (
-  .clk_i                  (clk_i),
-  .rst_ni                 (rst_ni),
-  .forced_any_a           (forced_any_a),
-  .free_any_a             (free_any_a),
-  .allocate_a             (allocate_a),
-  .allocate_mask_a        (allocate_mask_a),
-  .checkpoint_valid_q     (checkpoint_valid_q),
-  .read_enable_r2         (restore_read_r2),
-  .read_address_r2        (restore_address_r2),
-  .write_enable           (capture_valid_q),
-  .write_address          (capture_id_q),
-  .resolve_recovery_r2    (resolve_recovery_r2),
-  .checkpoint_walker_hit_k(checkpoint_walker_hit_k)
+  .clk_i                         (clk_i),
+  .rst_ni                        (rst_ni),
+  .forced_any_a                  (forced_any_a),
+  .free_any_a                    (free_any_a),
+  .allocate_a                    (allocate_a),
+  .allocate_mask_a               (allocate_mask_a),
+  .checkpoint_valid_q            (checkpoint_valid_q),
+  .read_enable_r2                (restore_read_r2),
+  .read_address_r2               (restore_address_r2),
+  .write_enable                  (capture_valid_q),
+  .write_address                 (capture_id_q),
+  .resolve_recovery_r2           (resolve_recovery_r2),
+  .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+  .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+  .candidate_hit_r2              (candidate_hit_r2),
+  .checkpoint_walker_hit_k       (checkpoint_walker_hit_k)
 );

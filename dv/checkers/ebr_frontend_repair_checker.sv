@@ -9,9 +9,14 @@ module ebr_frontend_repair_checker
   input logic           clk_i,
   input logic           rst_ni,
   input recovery_t      resolve_recovery_r2,
+  input logic [PORTS:0] resolve_winner_onehot_r2,
+  input pc_t  [PORTS:0] resolve_frontend_pc_r2,
+  input logic [PORTS:0] resolve_frontend_compressed_r2,
   input branch_record_t boq_resolve_record_r2,
   input redirect_t      frontend_redirect_q
 );
+
+  localparam int unsigned LEAVES = PORTS + 1;
 
   // ==========================================================================
   // Reference redirect
@@ -63,12 +68,47 @@ module ebr_frontend_repair_checker
   ) else $error("redirect pc %h, expected %h",
                 $sampled(frontend_redirect_q.pc), $past(expected_pc));
 
+  // ==========================================================================
+  // Leaves
+  // ==========================================================================
+  // The fall-through is added per leaf of the select, the early candidate
+  // last, and the winner's leaf must carry the winner's own PC.
+  a_winner_onehot : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_recovery_r2.valid |-> $onehot(resolve_winner_onehot_r2)
+  ) else $error("winner leaves %b", $sampled(resolve_winner_onehot_r2));
+
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    pc_t leaf_next_pc;
+
+    assign leaf_next_pc = resolve_frontend_pc_r2[leaf]
+                        + (resolve_frontend_compressed_r2[leaf] ? 64'd2 : 64'd4);
+
+    a_leaf_record : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_recovery_r2.valid && resolve_winner_onehot_r2[leaf]
+      |-> resolve_frontend_pc_r2[leaf] == boq_resolve_record_r2.pc
+       && resolve_frontend_compressed_r2[leaf] == boq_resolve_record_r2.compressed
+    ) else $error("leaf %0d won with pc %h, winner record pc %h", leaf,
+                  $sampled(resolve_frontend_pc_r2[leaf]), $sampled(boq_resolve_record_r2.pc));
+
+    a_leaf_redirect : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_recovery_r2.valid && resolve_winner_onehot_r2[leaf] && !resolve_recovery_r2.taken
+      |=> frontend_redirect_q.pc == $past(leaf_next_pc)
+    ) else $error("leaf %0d redirect pc %h, expected %h", leaf,
+                  $sampled(frontend_redirect_q.pc), $past(leaf_next_pc));
+  end
+
 endmodule : ebr_frontend_repair_checker
 
 bind ebr_frontend_repair ebr_frontend_repair_checker u_frontend_repair_checker (
-  .clk_i                (clk_i),
-  .rst_ni               (rst_ni),
-  .resolve_recovery_r2  (resolve_recovery_r2),
-  .boq_resolve_record_r2(boq_resolve_record_r2),
-  .frontend_redirect_q  (frontend_redirect_q)
+  .clk_i                         (clk_i),
+  .rst_ni                        (rst_ni),
+  .resolve_recovery_r2           (resolve_recovery_r2),
+  .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
+  .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
+  .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2),
+  .boq_resolve_record_r2         (boq_resolve_record_r2),
+  .frontend_redirect_q           (frontend_redirect_q)
 );

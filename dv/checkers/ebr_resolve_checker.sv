@@ -19,14 +19,18 @@ module ebr_resolve_checker
   input logic                          rob_flush,
   input recovery_t                     resolve_recovery_r2,
   input kill_t                         resolve_kill_q,
-  input logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  input logic           [PORTS:0]      resolve_winner_onehot_r2,
   input logic                          resolve_checkpoint_read_r2,
-  input cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
+  input cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
+  input pc_t            [PORTS:0]      resolve_frontend_pc_r2,
+  input logic           [PORTS:0]      resolve_frontend_compressed_r2,
   input early_candidate_t              early_resolve_candidate_q,
   input branch_record_t                boq_resolve_early_record_r2,
   input branch_state_e                 boq_resolve_early_state_r2,
   input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1
 );
+
+  localparam int unsigned EARLY_LEAF = PORTS;
 
   // ==========================================================================
   // Age helpers
@@ -98,8 +102,6 @@ module ebr_resolve_checker
   // Early candidate, the leaf after the ports
   logic                   model_early_kept;
   logic                   model_early_wins;
-  int unsigned            model_early_slot;
-  logic                   model_slot_free;
   tag_t                   model_winner_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,19 +134,9 @@ module ebr_resolve_checker
         model_found = 1'b1;
       end
     end
-    // The candidate needs a port slot without a registered mispredict
-    model_slot_free  = 1'b0;
-    model_early_slot = 0;
-    for (int port = PORTS - 1; port >= 0; port--) begin
-      if (!model_valid_q[port]) begin
-        model_slot_free  = 1'b1;
-        model_early_slot = port;
-      end
-    end
-
-    model_early_kept = early_resolve_candidate_q.valid && model_slot_free
-                    && boq_live_q[early_resolve_candidate_q.tag.index]
-                    && boq_resolve_early_state_r2 == STATE_UNRESOLVED;
+    model_early_kept = early_resolve_candidate_q.valid
+                    && boq_resolve_early_state_r2 == STATE_UNRESOLVED
+                    && boq_live_q[early_resolve_candidate_q.tag.index];
     for (int port = 0; port < PORTS; port++) begin
       if (execute_resolve_result_r1[port].valid
           && execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag) begin
@@ -302,9 +294,15 @@ module ebr_resolve_checker
   a_winner_onehot : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     model_recovery |-> resolve_winner_onehot_r2
-                       == (PORTS'(1) << (model_early_wins ? model_early_slot : model_best))
-  ) else $error("winner ports %b, oldest on port %0d",
-                $sampled(resolve_winner_onehot_r2), $sampled(model_best));
+                       == ((PORTS + 1)'(1) << (model_early_wins ? EARLY_LEAF : model_best))
+  ) else $error("winner leaves %b, oldest on port %0d, early %b",
+                $sampled(resolve_winner_onehot_r2), $sampled(model_best),
+                $sampled(model_early_wins));
+
+  a_winner_onehot_idle : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !model_found && !model_early_kept |-> resolve_winner_onehot_r2 == '0
+  );
 
   for (genvar port = 0; port < PORTS; port++) begin : g_marked
     a_marked_result : assert property (
@@ -327,6 +325,42 @@ module ebr_resolve_checker
     a_candidate_covering : assert property (
       @(posedge clk_i) disable iff (!rst_ni)
       model_valid_q[port] |-> resolve_checkpoint_covering_r2[port] == model_covering_q[port]
+    );
+  end
+
+  // ==========================================================================
+  // Early leaf
+  // ==========================================================================
+  a_early_leaf_kept : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_winner_onehot_r2[EARLY_LEAF] |-> model_early_kept
+  ) else $error("early leaf won with candidate %0h dropped",
+                $sampled(early_resolve_candidate_q.tag));
+
+  // A port mispredict of the same age wins, so every kept port is younger
+  for (genvar port = 0; port < PORTS; port++) begin : g_early_oldest
+    a_early_leaf_oldest : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_winner_onehot_r2[EARLY_LEAF] && model_eligible[port]
+      |-> strictly_younger(model_tag_q[port], early_resolve_candidate_q.tag)
+    ) else $error("early leaf %0h won over port %0d with tag %0h",
+                  $sampled(early_resolve_candidate_q.tag), port, $sampled(model_tag_q[port]));
+  end
+
+  a_early_leaf_payload : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    early_resolve_candidate_q.valid
+    |-> resolve_checkpoint_covering_r2[EARLY_LEAF] == boq_resolve_early_record_r2.covering
+     && resolve_frontend_pc_r2[EARLY_LEAF] == boq_resolve_early_record_r2.pc
+     && resolve_frontend_compressed_r2[EARLY_LEAF] == boq_resolve_early_record_r2.compressed
+  );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_leaf_pc
+    a_port_leaf_pc : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      model_valid_q[port]
+      |-> resolve_frontend_pc_r2[port] == $past(boq_resolve_record_r1[port].pc)
+       && resolve_frontend_compressed_r2[port] == $past(boq_resolve_record_r1[port].compressed)
     );
   end
 
@@ -410,6 +444,8 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
   .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
   .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+  .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
+  .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2),
   .early_resolve_candidate_q     (early_resolve_candidate_q),
   .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
   .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),

@@ -17,9 +17,9 @@ module ebr_checkpoint_store
 
   // Recovery and restore
   input  recovery_t             resolve_recovery_r2,
-  input  logic      [PORTS-1:0] resolve_winner_onehot_r2,
+  input  logic      [PORTS:0]   resolve_winner_onehot_r2,
   input  logic                  resolve_checkpoint_read_r2,
-  input  cover_t    [PORTS-1:0] resolve_checkpoint_covering_r2,
+  input  cover_t    [PORTS:0]   resolve_checkpoint_covering_r2,
   input  logic                  rob_flush,
   input  restore_t              walker_restore_q,
   output logic                  checkpoint_walker_hit_k,
@@ -32,6 +32,7 @@ module ebr_checkpoint_store
   localparam int unsigned         CHECKPOINT_BITS  = $bits(checkpoint_t);
   localparam int unsigned         REPLAY_SUM_W     = REPLAY_W + SLOT_COUNT_W;
   localparam logic [REPLAY_W-1:0] REPLAY_SATURATED = REPLAY_W'(REPLAY_MAX + 1);
+  localparam int unsigned         LEAVES           = PORTS + 1;
 
   typedef struct packed {
     logic                    valid;
@@ -376,7 +377,7 @@ module ebr_checkpoint_store
   // ==========================================================================
   logic [2**CHECKPOINT_W-1:0] valid_padded;
   tag_t [2**CHECKPOINT_W-1:0] owner_padded;
-  logic [PORTS-1:0]           candidate_hit_r2;
+  logic [LEAVES-1:0]          candidate_hit_r2;
   logic                       restore_read_r2;
   logic [CHECKPOINT_W-1:0]    restore_address_r2;
   logic                       restore_hit_r2;
@@ -400,17 +401,18 @@ module ebr_checkpoint_store
     end
   end
 
-  // Hit check per candidate, alongside the oldest select. A covering id that
-  // meets the capture write never hits: that checkpoint was allocated after
-  // every candidate renamed, and the RAM returns no defined data for it.
+  // Hit check per leaf of the oldest select (the ports, then the early
+  // candidate), alongside the select. A covering id that meets the capture
+  // write never hits: that checkpoint was allocated after every candidate
+  // renamed, and the RAM returns no defined data for it.
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      candidate_hit_r2[port] =
-        resolve_checkpoint_covering_r2[port].valid &
-        valid_padded[resolve_checkpoint_covering_r2[port].id] &
-        (owner_padded[resolve_checkpoint_covering_r2[port].id]
-         == resolve_checkpoint_covering_r2[port].owner) &
-        ~(capture_valid_q & (capture_id_q == resolve_checkpoint_covering_r2[port].id));
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      candidate_hit_r2[leaf] =
+        resolve_checkpoint_covering_r2[leaf].valid &
+        valid_padded[resolve_checkpoint_covering_r2[leaf].id] &
+        (owner_padded[resolve_checkpoint_covering_r2[leaf].id]
+         == resolve_checkpoint_covering_r2[leaf].owner) &
+        ~(capture_valid_q & (capture_id_q == resolve_checkpoint_covering_r2[leaf].id));
     end
   end
 
@@ -431,9 +433,9 @@ module ebr_checkpoint_store
 
   always_comb begin
     restore_address_r2 = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      restore_address_r2 |= resolve_checkpoint_covering_r2[port].id &
-                            {CHECKPOINT_W{resolve_winner_onehot_r2[port]}};
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      restore_address_r2 |= resolve_checkpoint_covering_r2[leaf].id &
+                            {CHECKPOINT_W{resolve_winner_onehot_r2[leaf]}};
     end
   end
 

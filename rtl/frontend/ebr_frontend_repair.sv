@@ -11,9 +11,9 @@ module ebr_frontend_repair
 
   // Recovery from the arbiter
   input  recovery_t              resolve_recovery_r2,
-  input  logic       [PORTS-1:0] resolve_winner_onehot_r2,
-  input  pc_t        [PORTS-1:0] resolve_frontend_pc_r2,
-  input  logic       [PORTS-1:0] resolve_frontend_compressed_r2,
+  input  logic       [PORTS:0]   resolve_winner_onehot_r2,
+  input  pc_t        [PORTS:0]   resolve_frontend_pc_r2,
+  input  logic       [PORTS:0]   resolve_frontend_compressed_r2,
   input  branch_record_t         boq_resolve_record_r2,
 
   // Fetch redirect
@@ -21,39 +21,41 @@ module ebr_frontend_repair
 );
 
   // ==========================================================================
-  // Next PC per candidate
+  // Next PC per leaf
   // ==========================================================================
   localparam int unsigned UPPER_PC_W = PC_W - 2;
+  localparam int unsigned LEAVES     = PORTS + 1;
 
-  pc_t [PORTS-1:0] fall_through_r2;
-  pc_t             winner_fall_through_r2;
-  pc_t             redirect_pc_r2;
+  pc_t [LEAVES-1:0] fall_through_r2;
+  pc_t              winner_fall_through_r2;
+  pc_t              redirect_pc_r2;
 
-  // Each candidate's fall-through is added from its own registered PC while
-  // the oldest select runs, and the winner's is picked afterwards. One
-  // incrementer from bit 2 up serves both instruction lengths.
+  // Each leaf of the oldest select (the ports, then the early candidate) has
+  // its fall-through added from its own PC while the select runs, and the
+  // winner's is picked afterwards. One incrementer from bit 2 up serves both
+  // instruction lengths.
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
       logic [UPPER_PC_W-1:0] upper_next;
       pc_t                   pc;
 
-      pc         = resolve_frontend_pc_r2[port];
+      pc         = resolve_frontend_pc_r2[leaf];
       upper_next = pc[PC_W-1:2] + UPPER_PC_W'(1);
 
-      if (!resolve_frontend_compressed_r2[port]) begin
-        fall_through_r2[port] = {upper_next, pc[1:0]};
+      if (!resolve_frontend_compressed_r2[leaf]) begin
+        fall_through_r2[leaf] = {upper_next, pc[1:0]};
       end else if (!pc[1]) begin
-        fall_through_r2[port] = {pc[PC_W-1:2], 1'b1, pc[0]};
+        fall_through_r2[leaf] = {pc[PC_W-1:2], 1'b1, pc[0]};
       end else begin
-        fall_through_r2[port] = {upper_next, 1'b0, pc[0]};
+        fall_through_r2[leaf] = {upper_next, 1'b0, pc[0]};
       end
     end
   end
 
   always_comb begin
     winner_fall_through_r2 = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      winner_fall_through_r2 |= fall_through_r2[port] & {PC_W{resolve_winner_onehot_r2[port]}};
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      winner_fall_through_r2 |= fall_through_r2[leaf] & {PC_W{resolve_winner_onehot_r2[leaf]}};
     end
 
     redirect_pc_r2 = resolve_recovery_r2.taken ? resolve_recovery_r2.target

@@ -35,17 +35,21 @@ module ebr_resolve
   output recovery_t                     resolve_recovery_r2,
   output kill_t                         resolve_kill_q,
 
-  // Candidates for the early restore read and redirect
-  output logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  // Leaves for the early restore read and redirect, the early candidate last
+  output logic           [PORTS:0]      resolve_winner_onehot_r2,
   output logic                          resolve_checkpoint_read_r2,
-  output cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
-  output pc_t            [PORTS-1:0]    resolve_frontend_pc_r2,
-  output logic           [PORTS-1:0]    resolve_frontend_compressed_r2
+  output cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
+  output pc_t            [PORTS:0]      resolve_frontend_pc_r2,
+  output logic           [PORTS:0]      resolve_frontend_compressed_r2
 );
 
   // ==========================================================================
-  // Types
+  // Types and leaves
   // ==========================================================================
+  // The select has one leaf per port and the early candidate after them.
+  localparam int unsigned LEAVES     = PORTS + 1;
+  localparam int unsigned EARLY_LEAF = PORTS;
+
   typedef struct packed {
     tag_t   tag;
     rob_t   rob;
@@ -132,7 +136,7 @@ module ebr_resolve
   end
 
   // ==========================================================================
-  // R2: liveness
+  // R2: port leaves
   // ==========================================================================
   logic [PORTS-1:0] eligible_r2;
 
@@ -148,28 +152,17 @@ module ebr_resolve
   end
 
   // ==========================================================================
-  // R2: early candidate
+  // R2: early leaf
   // ==========================================================================
-  // The candidate takes the lowest port slot that holds no mispredict, so the
-  // per-port restore read and redirect adders serve it unchanged. With every
-  // slot full it is dropped, which only delays the recovery to resolution.
-  logic             early_result_r2;
-  logic             early_evidence_squashed_r2;
-  logic [PORTS-1:0] early_slot_r2;
-  logic             early_kept_r2;
-  candidate_t       early_leaf_r2;
+  logic       early_result_r2;
+  logic       early_evidence_squashed_r2;
+  logic       early_kept_r2;
+  candidate_t early_leaf_r2;
 
   assign resolve_boq_early_tag_r2 = early_resolve_candidate_q.tag;
 
-  always_comb begin
-    early_slot_r2 = '0;
-    for (int port = PORTS - 1; port >= 0; port--) begin
-      if (!candidate_valid_q[port]) begin
-        early_slot_r2 = PORTS'(1) << port;
-      end
-    end
-  end
-
+  // A result for the target in this cycle wins over the candidate, and a
+  // kept older port mispredict squashes the event that raised it.
   always_comb begin
     early_result_r2            = 1'b0;
     early_evidence_squashed_r2 = 1'b0;
@@ -183,7 +176,6 @@ module ebr_resolve
   end
 
   assign early_kept_r2 = early_resolve_candidate_q.valid
-                       & (early_slot_r2 != '0)
                        & boq_live_q[early_resolve_candidate_q.tag.index]
                        & (boq_resolve_early_state_r2 == STATE_UNRESOLVED)
                        & ~early_result_r2
@@ -199,45 +191,48 @@ module ebr_resolve
     early_leaf_r2.compressed = boq_resolve_early_record_r2.compressed;
   end
 
-  // Leaves of the select: each port slot holds its mispredict or the candidate
-  candidate_t [PORTS-1:0] leaf_r2;
-  logic       [PORTS-1:0] leaf_eligible_r2;
+  // Leaves of the select
+  candidate_t [LEAVES-1:0] leaf_r2;
+  logic       [LEAVES-1:0] leaf_eligible_r2;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      leaf_r2[port]          = early_slot_r2[port] ? early_leaf_r2 : candidate_q[port];
-      leaf_eligible_r2[port] = eligible_r2[port] | (early_slot_r2[port] & early_kept_r2);
+      leaf_r2[port]          = candidate_q[port];
+      leaf_eligible_r2[port] = eligible_r2[port];
     end
+    leaf_r2[EARLY_LEAF]          = early_leaf_r2;
+    leaf_eligible_r2[EARLY_LEAF] = early_kept_r2;
   end
 
   // ==========================================================================
   // R2: oldest select
   // ==========================================================================
-  // Every pair of candidates is compared straight from the registers, in
-  // parallel with the live check, so the one-hot winner is two gates behind
-  // eligibility. Of two equal tags the lower port wins.
-  logic [PORTS-1:0][PORTS-1:0] beats_r2;
-  logic [PORTS-1:0]            winner_onehot_r2;
+  // Every pair of leaves is compared straight from the registers, in
+  // parallel with the live checks, so the one-hot winner is two gates behind
+  // eligibility. Of two equal tags the lower leaf wins, which puts a port
+  // result ahead of the early candidate.
+  logic [LEAVES-1:0][LEAVES-1:0] beats_r2;
+  logic [LEAVES-1:0]             winner_onehot_r2;
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      for (int other = 0; other < PORTS; other++) begin
-        if (other < port) begin
-          beats_r2[port][other] = tag_older(leaf_r2[port].tag, leaf_r2[other].tag);
-        end else if (other > port) begin
-          beats_r2[port][other] = ~tag_older(leaf_r2[other].tag, leaf_r2[port].tag);
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      for (int other = 0; other < LEAVES; other++) begin
+        if (other < leaf) begin
+          beats_r2[leaf][other] = tag_older(leaf_r2[leaf].tag, leaf_r2[other].tag);
+        end else if (other > leaf) begin
+          beats_r2[leaf][other] = ~tag_older(leaf_r2[other].tag, leaf_r2[leaf].tag);
         end else begin
-          beats_r2[port][other] = 1'b1;
+          beats_r2[leaf][other] = 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      winner_onehot_r2[port] = leaf_eligible_r2[port];
-      for (int other = 0; other < PORTS; other++) begin
-        winner_onehot_r2[port] &= ~leaf_eligible_r2[other] | beats_r2[port][other];
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      winner_onehot_r2[leaf] = leaf_eligible_r2[leaf];
+      for (int other = 0; other < LEAVES; other++) begin
+        winner_onehot_r2[leaf] &= ~leaf_eligible_r2[other] | beats_r2[leaf][other];
       end
     end
   end
@@ -249,23 +244,17 @@ module ebr_resolve
   logic       winner_valid_r2;
   logic       winner_early_r2;
   tag_t       winner_tag_r2;
-  rob_t       winner_rob_r2;
-  logic       winner_taken_r2;
-  pc_t        winner_target_r2;
 
   always_comb begin
     winner_r2 = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      winner_r2 |= leaf_r2[port] & {$bits(candidate_t){winner_onehot_r2[port]}};
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      winner_r2 |= leaf_r2[leaf] & {$bits(candidate_t){winner_onehot_r2[leaf]}};
     end
   end
 
   assign winner_valid_r2       = |leaf_eligible_r2;
-  assign winner_early_r2       = |(winner_onehot_r2 & early_slot_r2);
+  assign winner_early_r2       = winner_onehot_r2[EARLY_LEAF];
   assign winner_tag_r2         = winner_r2.tag;
-  assign winner_rob_r2         = winner_r2.rob;
-  assign winner_taken_r2       = winner_r2.taken;
-  assign winner_target_r2      = winner_r2.target;
   assign resolve_boq_winner_r2 = winner_tag_r2;
 
   // ==========================================================================
@@ -296,29 +285,29 @@ module ebr_resolve
   always_comb begin
     resolve_recovery_r2.valid       = winner_valid_r2 & ~rob_flush;
     resolve_recovery_r2.tag         = winner_tag_r2;
-    resolve_recovery_r2.rob         = winner_rob_r2;
+    resolve_recovery_r2.rob         = winner_r2.rob;
     resolve_recovery_r2.covering    = winner_r2.covering;
     resolve_recovery_r2.squash_mask = squash_mask_r2;
-    resolve_recovery_r2.taken       = winner_taken_r2;
-    resolve_recovery_r2.target      = winner_target_r2;
+    resolve_recovery_r2.taken       = winner_r2.taken;
+    resolve_recovery_r2.target      = winner_r2.target;
     resolve_recovery_r2.early       = winner_early_r2;
     resolve_recovery_r2.record      = early_resolve_candidate_q.record;
   end
 
   // ==========================================================================
-  // R2: candidates for other units
+  // R2: leaves for other units
   // ==========================================================================
-  // The checkpoint RAM is read for every cycle with a candidate, before the
+  // The checkpoint RAM is read in every cycle with a candidate, before the
   // winner is known, and the address is picked by the one-hot winner. The
-  // redirect adds each candidate's instruction length alongside the select.
+  // redirect adds each leaf's instruction length alongside the select.
   assign resolve_winner_onehot_r2   = winner_onehot_r2;
   assign resolve_checkpoint_read_r2 = (|candidate_valid_q) | early_resolve_candidate_q.valid;
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      resolve_checkpoint_covering_r2[port] = leaf_r2[port].covering;
-      resolve_frontend_pc_r2[port]         = leaf_r2[port].pc;
-      resolve_frontend_compressed_r2[port] = leaf_r2[port].compressed;
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      resolve_checkpoint_covering_r2[leaf] = leaf_r2[leaf].covering;
+      resolve_frontend_pc_r2[leaf]         = leaf_r2[leaf].pc;
+      resolve_frontend_compressed_r2[leaf] = leaf_r2[leaf].compressed;
     end
   end
 
@@ -334,7 +323,7 @@ module ebr_resolve
       resolve_kill_q.valid <= resolve_recovery_r2.valid;
       if (resolve_recovery_r2.valid) begin
         resolve_kill_q.tag         <= winner_tag_r2;
-        resolve_kill_q.rob         <= winner_rob_r2;
+        resolve_kill_q.rob         <= winner_r2.rob;
         resolve_kill_q.squash_mask <= squash_mask_r2;
         resolve_kill_q.early       <= winner_early_r2;
       end

@@ -65,11 +65,11 @@ module ebr_top
   branch_record_t                 boq_resolve_record_r2;
   recovery_t                      resolve_recovery_r2;
   kill_t                          resolve_kill_q;
-  logic           [PORTS-1:0]     resolve_winner_onehot_r2;
+  logic           [PORTS:0]       resolve_winner_onehot_r2;
   logic                           resolve_checkpoint_read_r2;
-  cover_t         [PORTS-1:0]     resolve_checkpoint_covering_r2;
-  pc_t            [PORTS-1:0]     resolve_frontend_pc_r2;
-  logic           [PORTS-1:0]     resolve_frontend_compressed_r2;
+  cover_t         [PORTS:0]       resolve_checkpoint_covering_r2;
+  pc_t            [PORTS:0]       resolve_frontend_pc_r2;
+  logic           [PORTS:0]       resolve_frontend_compressed_r2;
 
   logic                           checkpoint_walker_hit_k;
   checkpoint_t                    checkpoint_walker_data_k;
