@@ -23,7 +23,7 @@ Restore engine           ``ebr_walker``            base select, log replay, rest
 Rename log               ``ebr_rename_log``        log by ROB index in W banks, ROB head copy,
                                                    committed map and free-list head
 Resolution arbiter       ``ebr_resolve``           port intake, mispredict check, oldest select,
-                                                   kill tag and squash mask
+                                                   kill tag and squash mask, recovery statistics
 Front-end repair         ``ebr_frontend_repair``   redirect PC and front-end state
 Event collector          ``ebr_event_collector``   E1 filters, squash check, oldest event, false alarm,
                                                    mispredict-under-mispredict counter
@@ -169,6 +169,34 @@ candidate is the last leaf of the oldest select in the arbiter (section
 2.3), so an early recovery reuses the kill, redirect and restore of a normal
 one. Training writes wait in the event records until a cycle without a
 lookup.
+
+2.7 Statistics
+--------------
+
+Each statistics pulse is registered once before it reaches the register
+block, so every counter advances at the end of the cycle after the stage
+named in the interface specification (section 9). The table lists where
+each pulse is formed and where it is registered.
+
+====================================== ========================== ====================== ===============
+Pulse                                  Counter                    Formed in              Registered in
+====================================== ========================== ====================== ===============
+normal recovery acted on               ``MISPREDICTS``            R2, arbiter            arbiter
+early recovery acted on                ``EARLY``                  R2, arbiter            arbiter
+marked results on their new path       ``EARLY_CONFIRMED``        R1, arbiter            arbiter
+winner is a marked branch's mispredict ``EARLY_UNDONE``           R2, arbiter            arbiter
+restore loaded, with or without replay ``RESTORES``, ``WALKS``    restore engine         top
+false alarm, events dropped            ``FALSE_ALARMS``,          E1, event collector    top
+                                       ``EVENTS_DROPPED``
+no free record                         ``NO_RECORD``              E2, early recovery     top
+====================================== ========================== ====================== ===============
+
+A marked result counts as confirmed unless the winner of the same cycle
+squashes it. A live tag is squashed exactly when it is younger than the
+winner, so the arbiter compares each marked tag with the winner's tag
+instead of reading the 128-bit squash mask. A marked branch is undone when
+the winning leaf is a port whose registered mispredict came from a marked
+branch.
 
 3. Storage
 ==========

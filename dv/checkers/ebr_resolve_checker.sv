@@ -27,7 +27,11 @@ module ebr_resolve_checker
   input early_candidate_t              early_resolve_candidate_q,
   input branch_record_t                boq_resolve_early_record_r2,
   input branch_state_e                 boq_resolve_early_state_r2,
-  input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1
+  input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
+  input logic                          resolve_csr_mispredict_q,
+  input logic                          resolve_csr_early_q,
+  input logic [EVENT_COUNT_W-1:0]      resolve_csr_confirmed_q,
+  input logic                          resolve_csr_undone_q
 );
 
   localparam int unsigned EARLY_LEAF = PORTS;
@@ -194,6 +198,57 @@ module ebr_resolve_checker
       progress_tag_q  <= model_winner_tag;
     end else if (progress_passed) begin
       progress_open_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Statistics reference
+  // ==========================================================================
+  // Undone is matched by tag against the marked results of the previous
+  // cycle, and confirmed against the squash mask, independently of the
+  // arbiter's own leaf compare.
+  logic [PORTS-1:0]         marked_wrong_q;
+  tag_t [PORTS-1:0]         marked_tag_q;
+  logic                     model_undone;
+  logic [EVENT_COUNT_W-1:0] model_confirmed;
+  logic                     model_mispredict_q;
+  logic                     model_early_q;
+  logic                     model_undone_q;
+  logic [EVENT_COUNT_W-1:0] model_confirmed_q;
+
+  always_comb begin
+    model_undone    = 1'b0;
+    model_confirmed = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (model_recovery && !model_early_wins && marked_wrong_q[port]
+          && marked_tag_q[port] == model_winner_tag) begin
+        model_undone = 1'b1;
+      end
+      if (resolve_early_marked_r1[port].valid && resolve_early_marked_r1[port].correct
+          && !(model_recovery && model_mask[resolve_early_marked_r1[port].tag.index])) begin
+        model_confirmed = model_confirmed + EVENT_COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_wrong_q     <= '0;
+      marked_tag_q       <= '0;
+      model_mispredict_q <= 1'b0;
+      model_early_q      <= 1'b0;
+      model_undone_q     <= 1'b0;
+      model_confirmed_q  <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        marked_wrong_q[port] <= resolve_early_marked_r1[port].valid
+                             && !resolve_early_marked_r1[port].correct;
+        marked_tag_q[port]   <= resolve_early_marked_r1[port].tag;
+      end
+      model_mispredict_q <= model_recovery && !model_early_wins;
+      model_early_q      <= model_recovery && model_early_wins;
+      model_undone_q     <= model_undone;
+      model_confirmed_q  <= model_confirmed;
     end
   end
 
@@ -384,6 +439,21 @@ module ebr_resolve_checker
                 $sampled(early_resolve_candidate_q.tag), $sampled(progress_tag_q));
 
   // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  a_statistics : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_csr_mispredict_q == model_mispredict_q
+    && resolve_csr_early_q == model_early_q
+    && resolve_csr_undone_q == model_undone_q
+    && resolve_csr_confirmed_q == model_confirmed_q
+  ) else $error("statistics %b %b %b %0d, expected %b %b %b %0d",
+                $sampled(resolve_csr_mispredict_q), $sampled(resolve_csr_early_q),
+                $sampled(resolve_csr_undone_q), $sampled(resolve_csr_confirmed_q),
+                $sampled(model_mispredict_q), $sampled(model_early_q),
+                $sampled(model_undone_q), $sampled(model_confirmed_q));
+
+  // ==========================================================================
   // Squash mask
   // ==========================================================================
   a_squash_mask : assert property (
@@ -449,5 +519,9 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .early_resolve_candidate_q     (early_resolve_candidate_q),
   .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
   .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),
-  .resolve_early_marked_r1       (resolve_early_marked_r1)
+  .resolve_early_marked_r1       (resolve_early_marked_r1),
+  .resolve_csr_mispredict_q      (resolve_csr_mispredict_q),
+  .resolve_csr_early_q           (resolve_csr_early_q),
+  .resolve_csr_confirmed_q       (resolve_csr_confirmed_q),
+  .resolve_csr_undone_q          (resolve_csr_undone_q)
 );

@@ -40,7 +40,13 @@ module ebr_resolve
   output logic                          resolve_checkpoint_read_r2,
   output cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
   output pc_t            [PORTS:0]      resolve_frontend_pc_r2,
-  output logic           [PORTS:0]      resolve_frontend_compressed_r2
+  output logic           [PORTS:0]      resolve_frontend_compressed_r2,
+
+  // Statistics, registered once
+  output logic                          resolve_csr_mispredict_q,
+  output logic                          resolve_csr_early_q,
+  output logic [EVENT_COUNT_W-1:0]      resolve_csr_confirmed_q,
+  output logic                          resolve_csr_undone_q
 );
 
   // ==========================================================================
@@ -58,6 +64,7 @@ module ebr_resolve
     pc_t    target;
     pc_t    pc;
     logic   compressed;
+    logic   marked;
   } candidate_t;
 
   // ==========================================================================
@@ -131,6 +138,7 @@ module ebr_resolve
         candidate_q[port].target     <= execute_resolve_result_r1[port].target;
         candidate_q[port].pc         <= boq_resolve_record_r1[port].pc;
         candidate_q[port].compressed <= boq_resolve_record_r1[port].compressed;
+        candidate_q[port].marked     <= boq_resolve_state_r1[port] == STATE_MARKED;
       end
     end
   end
@@ -189,6 +197,7 @@ module ebr_resolve
     early_leaf_r2.target     = early_resolve_candidate_q.target;
     early_leaf_r2.pc         = boq_resolve_early_record_r2.pc;
     early_leaf_r2.compressed = boq_resolve_early_record_r2.compressed;
+    early_leaf_r2.marked     = 1'b0;
   end
 
   // Leaves of the select
@@ -327,6 +336,51 @@ module ebr_resolve
         resolve_kill_q.squash_mask <= squash_mask_r2;
         resolve_kill_q.early       <= winner_early_r2;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  logic                     undone_r2;
+  logic [EVENT_COUNT_W-1:0] confirmed_r1;
+
+  // A marked branch is undone when its own mispredict wins R2
+  always_comb begin
+    undone_r2 = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      undone_r2 |= winner_onehot_r2[port] & candidate_q[port].marked;
+    end
+  end
+
+  // A marked result on its new path is confirmed unless the winner of the
+  // same cycle squashes it. A live tag is squashed exactly when it is younger
+  // than the winner, so one tag compare per port replaces a read of the
+  // squash mask.
+  always_comb begin
+    logic confirmed;
+    confirmed_r1 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      confirmed    = resolve_early_marked_r1[port].valid
+                   & resolve_early_marked_r1[port].correct
+                   & ~(winner_valid_r2
+                     & tag_older(winner_tag_r2, execute_resolve_result_r1[port].tag));
+      confirmed_r1 = confirmed_r1 + EVENT_COUNT_W'(confirmed);
+    end
+  end
+
+  // Registered once, so every counter runs one cycle behind its stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_csr_mispredict_q <= 1'b0;
+      resolve_csr_early_q      <= 1'b0;
+      resolve_csr_confirmed_q  <= '0;
+      resolve_csr_undone_q     <= 1'b0;
+    end else begin
+      resolve_csr_mispredict_q <= resolve_recovery_r2.valid & ~winner_early_r2;
+      resolve_csr_early_q      <= resolve_recovery_r2.valid & winner_early_r2;
+      resolve_csr_confirmed_q  <= confirmed_r1;
+      resolve_csr_undone_q     <= resolve_recovery_r2.valid & undone_r2;
     end
   end
 

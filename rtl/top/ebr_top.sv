@@ -70,6 +70,10 @@ module ebr_top
   cover_t         [PORTS:0]       resolve_checkpoint_covering_r2;
   pc_t            [PORTS:0]       resolve_frontend_pc_r2;
   logic           [PORTS:0]       resolve_frontend_compressed_r2;
+  logic                           resolve_csr_mispredict_q;
+  logic                           resolve_csr_early_q;
+  logic [EVENT_COUNT_W-1:0]       resolve_csr_confirmed_q;
+  logic                           resolve_csr_undone_q;
 
   logic                           checkpoint_walker_hit_k;
   checkpoint_t                    checkpoint_walker_data_k;
@@ -227,7 +231,11 @@ module ebr_top
     .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
     .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
     .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
-    .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2)
+    .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2),
+    .resolve_csr_mispredict_q      (resolve_csr_mispredict_q),
+    .resolve_csr_early_q           (resolve_csr_early_q),
+    .resolve_csr_confirmed_q       (resolve_csr_confirmed_q),
+    .resolve_csr_undone_q          (resolve_csr_undone_q)
   );
 
   // ==========================================================================
@@ -287,68 +295,40 @@ module ebr_top
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  // A marked branch whose result missed its new path in R1 is undone when its
-  // own recovery wins R2 in the next cycle.
-  logic [PORTS-1:0] marked_wrong_q;
-  tag_t [PORTS-1:0] marked_tag_q;
-  logic             undone_r2;
-  logic [EVENT_COUNT_W-1:0] confirmed_r1;
+  // Every counter runs one cycle behind its stage. The arbiter registers its
+  // own pulses, and the pulses of the other units are registered here.
+  logic                     walker_csr_restore_q;
+  logic                     walker_csr_walk_q;
+  logic                     collector_csr_false_alarm_q;
+  logic [EVENT_COUNT_W-1:0] collector_csr_dropped_q;
+  logic                     early_csr_no_record_q;
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      marked_wrong_q <= '0;
+      walker_csr_restore_q        <= 1'b0;
+      walker_csr_walk_q           <= 1'b0;
+      collector_csr_false_alarm_q <= 1'b0;
+      collector_csr_dropped_q     <= '0;
+      early_csr_no_record_q       <= 1'b0;
     end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        marked_wrong_q[port] <= resolve_early_marked_r1[port].valid &
-                                ~resolve_early_marked_r1[port].correct;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < PORTS; port++) begin
-      marked_tag_q[port] <= resolve_early_marked_r1[port].tag;
+      walker_csr_restore_q        <= walker_csr_restore_k;
+      walker_csr_walk_q           <= walker_csr_walk_k;
+      collector_csr_false_alarm_q <= collector_csr_false_alarm_e1;
+      collector_csr_dropped_q     <= collector_csr_dropped_e1;
+      early_csr_no_record_q       <= early_csr_no_record_e2;
     end
   end
 
   always_comb begin
-    undone_r2    = 1'b0;
-    confirmed_r1 = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      if (marked_wrong_q[port] && (marked_tag_q[port] == resolve_recovery_r2.tag)) begin
-        undone_r2 = 1'b1;
-      end
-      if (resolve_early_marked_r1[port].valid && resolve_early_marked_r1[port].correct &&
-          !(resolve_recovery_r2.valid &&
-            resolve_recovery_r2.squash_mask[resolve_early_marked_r1[port].tag.index])) begin
-        confirmed_r1 = confirmed_r1 + EVENT_COUNT_W'(1);
-      end
-    end
-  end
-
-  // The pulses are registered once because some of them are formed late in
-  // their cycle, so every counter runs one cycle behind its stage.
-  statistics_t statistics_r;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      unit_csr_statistics <= '0;
-    end else begin
-      unit_csr_statistics <= statistics_r;
-    end
-  end
-
-  always_comb begin
-    statistics_r.mispredict         = resolve_recovery_r2.valid & ~resolve_recovery_r2.early;
-    statistics_r.restore_checkpoint = walker_csr_restore_k;
-    statistics_r.walk               = walker_csr_walk_k;
-    statistics_r.early_recovery     = resolve_recovery_r2.valid & resolve_recovery_r2.early;
-    statistics_r.early_confirmed    = confirmed_r1;
-    statistics_r.early_undone       = resolve_recovery_r2.valid &
-                                      ~resolve_recovery_r2.early & undone_r2;
-    statistics_r.false_alarm        = collector_csr_false_alarm_e1;
-    statistics_r.events_dropped     = collector_csr_dropped_e1;
-    statistics_r.record_unavailable = early_csr_no_record_e2;
+    unit_csr_statistics.mispredict         = resolve_csr_mispredict_q;
+    unit_csr_statistics.restore_checkpoint = walker_csr_restore_q;
+    unit_csr_statistics.walk               = walker_csr_walk_q;
+    unit_csr_statistics.early_recovery     = resolve_csr_early_q;
+    unit_csr_statistics.early_confirmed    = resolve_csr_confirmed_q;
+    unit_csr_statistics.early_undone       = resolve_csr_undone_q;
+    unit_csr_statistics.false_alarm        = collector_csr_false_alarm_q;
+    unit_csr_statistics.events_dropped     = collector_csr_dropped_q;
+    unit_csr_statistics.record_unavailable = early_csr_no_record_q;
   end
 
   // ==========================================================================
