@@ -32,7 +32,6 @@ module ebr_checkpoint_store
   localparam int unsigned         CHECKPOINT_BITS  = $bits(checkpoint_t);
   localparam int unsigned         REPLAY_SUM_W     = REPLAY_W + SLOT_COUNT_W;
   localparam logic [REPLAY_W-1:0] REPLAY_SATURATED = REPLAY_W'(REPLAY_MAX + 1);
-  localparam int unsigned         LEAVES           = PORTS + 1;
 
   typedef struct packed {
     logic                    valid;
@@ -375,6 +374,8 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Restore read (R2)
   // ==========================================================================
+  localparam int unsigned LEAVES = PORTS + 1;
+
   logic [2**CHECKPOINT_W-1:0] valid_padded;
   tag_t [2**CHECKPOINT_W-1:0] owner_padded;
   logic [LEAVES-1:0]          candidate_hit_r2;
