@@ -70,9 +70,13 @@ module ebr_resolve
   // ==========================================================================
   // R1: intake and mispredict check
   // ==========================================================================
-  logic [PORTS-1:0] intake_r1;
-  logic [PORTS-1:0] mispredict_r1;
-  logic [PORTS-1:0] candidate_load_r1;
+  logic [2**TAG_INDEX_W-1:0] live_padded;
+  logic [PORTS-1:0]          intake_r1;
+  logic [PORTS-1:0]          mispredict_r1;
+  logic [PORTS-1:0]          candidate_load_r1;
+
+  // Indices past the last tag read as not live
+  assign live_padded = (2**TAG_INDEX_W)'(boq_live_q);
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -83,7 +87,7 @@ module ebr_resolve
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       intake_r1[port] = execute_resolve_result_r1[port].valid
-                      & boq_live_q[execute_resolve_result_r1[port].tag.index]
+                      & live_padded[execute_resolve_result_r1[port].tag.index]
                       & ((boq_resolve_state_r1[port] == STATE_UNRESOLVED)
                       |  (boq_resolve_state_r1[port] == STATE_MARKED))
                       & ~rob_flush;
@@ -155,7 +159,7 @@ module ebr_resolve
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       eligible_r2[port] = candidate_valid_q[port]
-                        & boq_live_q[candidate_q[port].tag.index];
+                        & live_padded[candidate_q[port].tag.index];
     end
   end
 
@@ -184,7 +188,7 @@ module ebr_resolve
   end
 
   assign early_kept_r2 = early_resolve_candidate_q.valid
-                       & boq_live_q[early_resolve_candidate_q.tag.index]
+                       & live_padded[early_resolve_candidate_q.tag.index]
                        & (boq_resolve_early_state_r2 == STATE_UNRESOLVED)
                        & ~early_result_r2
                        & ~early_evidence_squashed_r2;
