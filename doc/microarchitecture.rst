@@ -111,8 +111,9 @@ term for this rule, because the live check in R2 enforces it. A recovery at
 branch P clears, at the end of its R2 cycle, the live bit of every tag
 index outside the range from the queue head to P, including indices that
 rename fills in that cycle. Rename block is high from the next cycle until
-the restore cycle, so no tag is handed out while P is in progress, and a
-leaf younger than P finds its tag index not live. The check by index alone
+the restore cycle and the block ignores any group presented meanwhile, so no
+tag is handed out while P is in progress, and a leaf younger than P finds
+its tag index not live. The check by index alone
 is exact, because two live tags never share an index and a result for a
 squashed tag comes no later than one cycle after its kill, before the index
 can be handed out again.
@@ -194,7 +195,7 @@ no free record                         ``NO_RECORD``              E2, early reco
 A marked result counts as confirmed unless the winner of the same cycle
 squashes it. A live tag is squashed exactly when it is younger than the
 winner, so the arbiter compares each marked tag with the winner's tag
-instead of reading the 128-bit squash mask. A marked branch is undone when
+instead of reading the squash mask. A marked branch is undone when
 the winning leaf is a port whose registered mispredict came from a marked
 branch.
 
