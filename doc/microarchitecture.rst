@@ -23,7 +23,7 @@ Restore engine           ``ebr_walker``            base select, log replay, rest
 Rename log               ``ebr_rename_log``        log by ROB index in W banks, ROB head copy,
                                                    committed map and free-list head
 Resolution arbiter       ``ebr_resolve``           port intake, mispredict check, oldest select,
-                                                   kill tag and squash mask
+                                                   kill tag and squash mask, recovery statistics
 Front-end repair         ``ebr_frontend_repair``   redirect PC and front-end state
 Event collector          ``ebr_event_collector``   E1 filters, squash check, oldest event, false alarm,
                                                    mispredict-under-mispredict counter
@@ -67,8 +67,8 @@ The table follows a result presented in cycle *t*.
 Cycle  Work
 ====== ==================================================================================
 t      R1: record read per port, live check, mispredict check, resolved mark
-t+1    R2: live and in-progress checks, oldest select, winner record read, squash mask,
-       checkpoint read and hit check; recovery applied to queue, policy and walker
+t+1    R2: live checks, oldest select, winner record read, squash mask, checkpoint
+       read and hit check; recovery applied to queue, policy and walker
 t+2    K: kill and redirect visible, rename block high, base map chosen
 t+3    restore pulse when no replay is needed
 ====== ==================================================================================
@@ -76,7 +76,80 @@ t+3    restore pulse when no replay is needed
 The R1 read of each port takes only the current direction, target and kind of
 the record. The full record of the winner is read once in R2.
 
-2.3 Restore
+2.3 Oldest select
+-----------------
+
+The oldest select in R2 has ``PORTS + 1`` leaves: one per resolution port
+and, last, the early-recovery candidate. The table gives the condition under
+which each leaf is eligible.
+
+=================== ==========================================================================
+Leaf                Eligible when
+=================== ==========================================================================
+port *p*            a mispredict from port *p* was registered in R1 and its tag is still live
+early candidate     the candidate is valid, its tag is live and unresolved, no result for
+                    that tag is presented in the same cycle, and no eligible port leaf has a
+                    ROB index older than the event's
+=================== ==========================================================================
+
+Every pair of leaves is compared straight from registers while the live
+checks run, and the oldest eligible leaf wins as a one-hot vector. Of two
+leaves with one tag the lower one wins, so a result beats the early
+candidate for the same branch. The checkpoint store runs the hit check of
+every leaf and reads the RAM whenever any leaf holds a candidate, with the
+address picked by the one-hot winner. The front-end repair adds the
+instruction length to the PC of every leaf and picks the winner's
+fall-through the same way. The early candidate reaches both through its own
+leaf, as a port mispredict does, and is never displaced by port traffic.
+
+2.4 Recovery in progress
+------------------------
+
+The interface specification drops a mispredict in R2 when it is younger
+than the recovery in progress (section 4.1). The arbiter has no separate
+term for this rule, because the live check in R2 enforces it. A recovery at
+branch P clears, at the end of its R2 cycle, the live bit of every tag
+index outside the range from the queue head to P, including indices that
+rename fills in that cycle. Rename block is high from the next cycle until
+the restore cycle and the block ignores any group presented meanwhile, so no
+tag is handed out while P is in progress, and a leaf younger than P finds
+its tag index not live. The check by index alone
+is exact, because two live tags never share an index and a result for a
+squashed tag comes no later than one cycle after its kill, before the index
+can be handed out again.
+
+The table works through the cases in which the two checks could differ.
+
+.. list-table:: Cases in which the two checks could differ
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome of the live check
+   * - Mispredict whose R1 is the R2 cycle of an older recovery P
+     - Its tag was cleared at the edge that ended P's R2, so it is dropped in
+       its own R2.
+   * - Younger mispredict during P's walk
+     - Its tag was cleared with P's squash and no tag is handed out while
+       rename is blocked, so it is dropped in R1 or R2.
+   * - Flush during P's walk
+     - Every live bit is cleared and the flush cancels R2.
+   * - Tags handed out again after P's restore
+     - Rename unblocks in the restore cycle, when P is no longer in progress,
+       so neither check applies to them.
+   * - Early candidate younger than P
+     - Its event is younger still and was dropped in E1 or E2, and its target
+       tag is not live.
+   * - Mispredict on P itself (a marked branch resolving against its new
+       path)
+     - P survives its own squash, so the mispredict is kept and acted on, as
+       finding DR-2 of the design review requires.
+
+The arbiter's bound checker asserts that no eligible leaf is younger than
+the last recovery for as long as no younger tag is live, a window that
+contains every cycle in which rename is blocked for it.
+
+2.5 Restore
 -----------
 
 The restore engine loads its working map in K, either from the checkpoint
@@ -85,7 +158,7 @@ from each bank. The last merge loads the restore output register directly,
 so a walk of *n* entries ends in cycle *t+3+ceil(n/W)*. A new recovery or a
 flush abandons the walk at any step.
 
-2.4 Early recovery
+2.6 Early recovery
 ------------------
 
 The collector picks one event in E1 and forms the table index, and both
@@ -93,9 +166,38 @@ single-port tables are read at the clock edge. In E2 the early-recovery
 control checks the entry, subtracts the distance from the event's ROB index,
 reads the rename log entry and the branch record of the target through their
 own read ports, and registers a candidate with its new path. In R2 the
-candidate is one more leaf of the oldest select in the arbiter, so an early
-recovery reuses the kill, redirect and restore of a normal one. Training
-writes wait in the event records until a cycle without a lookup.
+candidate is the last leaf of the oldest select in the arbiter (section
+2.3), so an early recovery reuses the kill, redirect and restore of a normal
+one. Training writes wait in the event records until a cycle without a
+lookup.
+
+2.7 Statistics
+--------------
+
+Each statistics pulse is registered once before it reaches the register
+block, so every counter advances at the end of the cycle after the stage
+named in the interface specification (section 9). The table lists where
+each pulse is formed and where it is registered.
+
+====================================== ========================== ====================== ===============
+Pulse                                  Counter                    Formed in              Registered in
+====================================== ========================== ====================== ===============
+normal recovery acted on               ``MISPREDICTS``            R2, arbiter            arbiter
+early recovery acted on                ``EARLY``                  R2, arbiter            arbiter
+marked results on their new path       ``EARLY_CONFIRMED``        R1, arbiter            arbiter
+winner is a marked branch's mispredict ``EARLY_UNDONE``           R2, arbiter            arbiter
+restore loaded, with or without replay ``RESTORES``, ``WALKS``    restore engine         top
+false alarm, events dropped            ``FALSE_ALARMS``,          E1, event collector    top
+                                       ``EVENTS_DROPPED``
+no free record                         ``NO_RECORD``              E2, early recovery     top
+====================================== ========================== ====================== ===============
+
+A marked result counts as confirmed unless the winner of the same cycle
+squashes it. A live tag is squashed exactly when it is younger than the
+winner, so the arbiter compares each marked tag with the winner's tag
+instead of reading the squash mask. A marked branch is undone when
+the winning leaf is a port whose registered mispredict came from a marked
+branch.
 
 3. Storage
 ==========

@@ -16,18 +16,25 @@ module ebr_resolve_checker
   input tag_mask_t                     boq_live_q,
   input tag_t                          boq_head_q,
   input tag_t                          resolve_boq_winner_r2,
-  input logic                          walker_block_q,
   input logic                          rob_flush,
   input recovery_t                     resolve_recovery_r2,
   input kill_t                         resolve_kill_q,
-  input logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  input logic           [PORTS:0]      resolve_winner_onehot_r2,
   input logic                          resolve_checkpoint_read_r2,
-  input cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
+  input cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
+  input pc_t            [PORTS:0]      resolve_frontend_pc_r2,
+  input logic           [PORTS:0]      resolve_frontend_compressed_r2,
   input early_candidate_t              early_resolve_candidate_q,
   input branch_record_t                boq_resolve_early_record_r2,
   input branch_state_e                 boq_resolve_early_state_r2,
-  input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1
+  input marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
+  input logic                          resolve_csr_mispredict_q,
+  input logic                          resolve_csr_early_q,
+  input logic [EVENT_COUNT_W-1:0]      resolve_csr_confirmed_q,
+  input logic                          resolve_csr_undone_q
 );
+
+  localparam int unsigned EARLY_LEAF = PORTS;
 
   // ==========================================================================
   // Age helpers
@@ -89,8 +96,6 @@ module ebr_resolve_checker
   cover_t [PORTS-1:0]     model_covering_q;
   logic [PORTS-1:0]       model_taken_q;
   pc_t  [PORTS-1:0]       model_target_q;
-  logic                   model_progress_valid_q;
-  tag_t                   model_progress_tag_q;
 
   logic [PORTS-1:0]       model_eligible;
   logic                   model_found;
@@ -101,8 +106,6 @@ module ebr_resolve_checker
   // Early candidate, the leaf after the ports
   logic                   model_early_kept;
   logic                   model_early_wins;
-  int unsigned            model_early_slot;
-  logic                   model_slot_free;
   tag_t                   model_winner_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,10 +131,6 @@ module ebr_resolve_checker
     model_best  = 0;
     for (int port = 0; port < PORTS; port++) begin
       model_eligible[port] = model_valid_q[port] && boq_live_q[model_tag_q[port].index];
-      if (walker_block_q && model_progress_valid_q
-          && strictly_younger(model_tag_q[port], model_progress_tag_q)) begin
-        model_eligible[port] = 1'b0;
-      end
       if (model_eligible[port]) begin
         if (!model_found || strictly_younger(model_tag_q[model_best], model_tag_q[port])) begin
           model_best = port;
@@ -139,21 +138,9 @@ module ebr_resolve_checker
         model_found = 1'b1;
       end
     end
-    // The candidate needs a port slot without a registered mispredict
-    model_slot_free  = 1'b0;
-    model_early_slot = 0;
-    for (int port = PORTS - 1; port >= 0; port--) begin
-      if (!model_valid_q[port]) begin
-        model_slot_free  = 1'b1;
-        model_early_slot = port;
-      end
-    end
-
-    model_early_kept = early_resolve_candidate_q.valid && model_slot_free
-                    && boq_live_q[early_resolve_candidate_q.tag.index]
+    model_early_kept = early_resolve_candidate_q.valid
                     && boq_resolve_early_state_r2 == STATE_UNRESOLVED
-                    && !(walker_block_q && model_progress_valid_q
-                         && strictly_younger(early_resolve_candidate_q.tag, model_progress_tag_q));
+                    && boq_live_q[early_resolve_candidate_q.tag.index];
     for (int port = 0; port < PORTS; port++) begin
       if (execute_resolve_result_r1[port].valid
           && execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag) begin
@@ -177,15 +164,91 @@ module ebr_resolve_checker
     end
   end
 
+  // ==========================================================================
+  // Recovery in progress
+  // ==========================================================================
+  // The model has no filter against the recovery in progress, because the
+  // live check carries it. The window below opens at each recovery and stays
+  // open until its branch leaves the queue or a younger tag is live again,
+  // which covers every cycle in which rename is blocked for it. No kept leaf
+  // may be younger than that branch inside the window.
+  logic progress_open_q;
+  tag_t progress_tag_q;
+  logic progress_passed;
+
+  always_comb begin
+    progress_passed = !boq_live_q[progress_tag_q.index];
+    for (int index = 0; index < TAGS; index++) begin
+      if (boq_live_q[index]
+          && head_distance(index, boq_head_q.index)
+             > head_distance(int'(progress_tag_q.index), boq_head_q.index)) begin
+        progress_passed = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      model_progress_valid_q <= 1'b0;
-      model_progress_tag_q   <= '0;
+      progress_open_q <= 1'b0;
+      progress_tag_q  <= '0;
     end else if (rob_flush) begin
-      model_progress_valid_q <= 1'b0;
+      progress_open_q <= 1'b0;
     end else if (model_recovery) begin
-      model_progress_valid_q <= 1'b1;
-      model_progress_tag_q   <= model_winner_tag;
+      progress_open_q <= 1'b1;
+      progress_tag_q  <= model_winner_tag;
+    end else if (progress_passed) begin
+      progress_open_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Statistics reference
+  // ==========================================================================
+  // Undone is matched by tag against the marked results of the previous
+  // cycle, and confirmed against the squash mask, independently of the
+  // arbiter's own leaf compare.
+  logic [PORTS-1:0]         marked_wrong_q;
+  tag_t [PORTS-1:0]         marked_tag_q;
+  logic                     model_undone;
+  logic [EVENT_COUNT_W-1:0] model_confirmed;
+  logic                     model_mispredict_q;
+  logic                     model_early_q;
+  logic                     model_undone_q;
+  logic [EVENT_COUNT_W-1:0] model_confirmed_q;
+
+  always_comb begin
+    model_undone    = 1'b0;
+    model_confirmed = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (model_recovery && !model_early_wins && marked_wrong_q[port]
+          && marked_tag_q[port] == model_winner_tag) begin
+        model_undone = 1'b1;
+      end
+      if (resolve_early_marked_r1[port].valid && resolve_early_marked_r1[port].correct
+          && !(model_recovery && model_mask[resolve_early_marked_r1[port].tag.index])) begin
+        model_confirmed = model_confirmed + EVENT_COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_wrong_q     <= '0;
+      marked_tag_q       <= '0;
+      model_mispredict_q <= 1'b0;
+      model_early_q      <= 1'b0;
+      model_undone_q     <= 1'b0;
+      model_confirmed_q  <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        marked_wrong_q[port] <= resolve_early_marked_r1[port].valid
+                             && !resolve_early_marked_r1[port].correct;
+        marked_tag_q[port]   <= resolve_early_marked_r1[port].tag;
+      end
+      model_mispredict_q <= model_recovery && !model_early_wins;
+      model_early_q      <= model_recovery && model_early_wins;
+      model_undone_q     <= model_undone;
+      model_confirmed_q  <= model_confirmed;
     end
   end
 
@@ -286,9 +349,15 @@ module ebr_resolve_checker
   a_winner_onehot : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     model_recovery |-> resolve_winner_onehot_r2
-                       == (PORTS'(1) << (model_early_wins ? model_early_slot : model_best))
-  ) else $error("winner ports %b, oldest on port %0d",
-                $sampled(resolve_winner_onehot_r2), $sampled(model_best));
+                       == ((PORTS + 1)'(1) << (model_early_wins ? EARLY_LEAF : model_best))
+  ) else $error("winner leaves %b, oldest on port %0d, early %b",
+                $sampled(resolve_winner_onehot_r2), $sampled(model_best),
+                $sampled(model_early_wins));
+
+  a_winner_onehot_idle : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !model_found && !model_early_kept |-> resolve_winner_onehot_r2 == '0
+  );
 
   for (genvar port = 0; port < PORTS; port++) begin : g_marked
     a_marked_result : assert property (
@@ -313,6 +382,76 @@ module ebr_resolve_checker
       model_valid_q[port] |-> resolve_checkpoint_covering_r2[port] == model_covering_q[port]
     );
   end
+
+  // ==========================================================================
+  // Early leaf
+  // ==========================================================================
+  a_early_leaf_kept : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_winner_onehot_r2[EARLY_LEAF] |-> model_early_kept
+  ) else $error("early leaf won with candidate %0h dropped",
+                $sampled(early_resolve_candidate_q.tag));
+
+  // A port mispredict of the same age wins, so every kept port is younger
+  for (genvar port = 0; port < PORTS; port++) begin : g_early_oldest
+    a_early_leaf_oldest : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      resolve_winner_onehot_r2[EARLY_LEAF] && model_eligible[port]
+      |-> strictly_younger(model_tag_q[port], early_resolve_candidate_q.tag)
+    ) else $error("early leaf %0h won over port %0d with tag %0h",
+                  $sampled(early_resolve_candidate_q.tag), port, $sampled(model_tag_q[port]));
+  end
+
+  a_early_leaf_payload : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    early_resolve_candidate_q.valid
+    |-> resolve_checkpoint_covering_r2[EARLY_LEAF] == boq_resolve_early_record_r2.covering
+     && resolve_frontend_pc_r2[EARLY_LEAF] == boq_resolve_early_record_r2.pc
+     && resolve_frontend_compressed_r2[EARLY_LEAF] == boq_resolve_early_record_r2.compressed
+  );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_leaf_pc
+    a_port_leaf_pc : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      model_valid_q[port]
+      |-> resolve_frontend_pc_r2[port] == $past(boq_resolve_record_r1[port].pc)
+       && resolve_frontend_compressed_r2[port] == $past(boq_resolve_record_r1[port].compressed)
+    );
+  end
+
+  // ==========================================================================
+  // Recovery in progress
+  // ==========================================================================
+  for (genvar port = 0; port < PORTS; port++) begin : g_progress
+    a_progress_port : assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      progress_open_q && !progress_passed && model_eligible[port]
+      |-> !strictly_younger(model_tag_q[port], progress_tag_q)
+    ) else $error("port %0d kept tag %0h, younger than the recovery of %0h",
+                  port, $sampled(model_tag_q[port]), $sampled(progress_tag_q));
+  end
+
+  a_progress_early : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    progress_open_q && !progress_passed && model_early_kept
+    |-> !strictly_younger(early_resolve_candidate_q.tag, progress_tag_q)
+  ) else $error("early candidate %0h kept, younger than the recovery of %0h",
+                $sampled(early_resolve_candidate_q.tag), $sampled(progress_tag_q));
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  a_statistics : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve_csr_mispredict_q == model_mispredict_q
+    && resolve_csr_early_q == model_early_q
+    && resolve_csr_undone_q == model_undone_q
+    && resolve_csr_confirmed_q == model_confirmed_q
+  ) else $error("statistics %b %b %b %0d, expected %b %b %b %0d",
+                $sampled(resolve_csr_mispredict_q), $sampled(resolve_csr_early_q),
+                $sampled(resolve_csr_undone_q), $sampled(resolve_csr_confirmed_q),
+                $sampled(model_mispredict_q), $sampled(model_early_q),
+                $sampled(model_undone_q), $sampled(model_confirmed_q));
 
   // ==========================================================================
   // Squash mask
@@ -369,15 +508,20 @@ bind ebr_resolve ebr_resolve_checker u_resolve_checker (
   .boq_live_q                    (boq_live_q),
   .boq_head_q                    (boq_head_q),
   .resolve_boq_winner_r2         (resolve_boq_winner_r2),
-  .walker_block_q                (walker_block_q),
   .rob_flush                     (rob_flush),
   .resolve_recovery_r2           (resolve_recovery_r2),
   .resolve_kill_q                (resolve_kill_q),
   .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
   .resolve_checkpoint_read_r2    (resolve_checkpoint_read_r2),
   .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
+  .resolve_frontend_pc_r2        (resolve_frontend_pc_r2),
+  .resolve_frontend_compressed_r2(resolve_frontend_compressed_r2),
   .early_resolve_candidate_q     (early_resolve_candidate_q),
   .boq_resolve_early_record_r2   (boq_resolve_early_record_r2),
   .boq_resolve_early_state_r2    (boq_resolve_early_state_r2),
-  .resolve_early_marked_r1       (resolve_early_marked_r1)
+  .resolve_early_marked_r1       (resolve_early_marked_r1),
+  .resolve_csr_mispredict_q      (resolve_csr_mispredict_q),
+  .resolve_csr_early_q           (resolve_csr_early_q),
+  .resolve_csr_confirmed_q       (resolve_csr_confirmed_q),
+  .resolve_csr_undone_q          (resolve_csr_undone_q)
 );

@@ -28,25 +28,34 @@ module ebr_resolve
   input  branch_state_e                 boq_resolve_early_state_r2,
   output marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
 
-  // Walker and commit
-  input  logic                          walker_block_q,
+  // Commit
   input  logic                          rob_flush,
 
   // Recovery and kill
   output recovery_t                     resolve_recovery_r2,
   output kill_t                         resolve_kill_q,
 
-  // Candidates for the early restore read and redirect
-  output logic           [PORTS-1:0]    resolve_winner_onehot_r2,
+  // Leaves for the early restore read and redirect, the early candidate last
+  output logic           [PORTS:0]      resolve_winner_onehot_r2,
   output logic                          resolve_checkpoint_read_r2,
-  output cover_t         [PORTS-1:0]    resolve_checkpoint_covering_r2,
-  output pc_t            [PORTS-1:0]    resolve_frontend_pc_r2,
-  output logic           [PORTS-1:0]    resolve_frontend_compressed_r2
+  output cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
+  output pc_t            [PORTS:0]      resolve_frontend_pc_r2,
+  output logic           [PORTS:0]      resolve_frontend_compressed_r2,
+
+  // Statistics, registered once
+  output logic                          resolve_csr_mispredict_q,
+  output logic                          resolve_csr_early_q,
+  output logic [EVENT_COUNT_W-1:0]      resolve_csr_confirmed_q,
+  output logic                          resolve_csr_undone_q
 );
 
   // ==========================================================================
-  // Types
+  // Types and leaves
   // ==========================================================================
+  // The select has one leaf per port and the early candidate after them.
+  localparam int unsigned LEAVES     = PORTS + 1;
+  localparam int unsigned EARLY_LEAF = PORTS;
+
   typedef struct packed {
     tag_t   tag;
     rob_t   rob;
@@ -55,14 +64,19 @@ module ebr_resolve
     pc_t    target;
     pc_t    pc;
     logic   compressed;
+    logic   marked;
   } candidate_t;
 
   // ==========================================================================
   // R1: intake and mispredict check
   // ==========================================================================
-  logic [PORTS-1:0] intake_r1;
-  logic [PORTS-1:0] mispredict_r1;
-  logic [PORTS-1:0] candidate_load_r1;
+  logic [2**TAG_INDEX_W-1:0] live_padded;
+  logic [PORTS-1:0]          intake_r1;
+  logic [PORTS-1:0]          mispredict_r1;
+  logic [PORTS-1:0]          candidate_load_r1;
+
+  // Indices past the last tag read as not live
+  assign live_padded = (2**TAG_INDEX_W)'(boq_live_q);
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -73,7 +87,7 @@ module ebr_resolve
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       intake_r1[port] = execute_resolve_result_r1[port].valid
-                      & boq_live_q[execute_resolve_result_r1[port].tag.index]
+                      & live_padded[execute_resolve_result_r1[port].tag.index]
                       & ((boq_resolve_state_r1[port] == STATE_UNRESOLVED)
                       |  (boq_resolve_state_r1[port] == STATE_MARKED))
                       & ~rob_flush;
@@ -128,52 +142,39 @@ module ebr_resolve
         candidate_q[port].target     <= execute_resolve_result_r1[port].target;
         candidate_q[port].pc         <= boq_resolve_record_r1[port].pc;
         candidate_q[port].compressed <= boq_resolve_record_r1[port].compressed;
+        candidate_q[port].marked     <= boq_resolve_state_r1[port] == STATE_MARKED;
       end
     end
   end
 
   // ==========================================================================
-  // R2: liveness and recovery in progress
+  // R2: port leaves
   // ==========================================================================
-  logic             progress_valid_q;
-  tag_t             progress_tag_q;
   logic [PORTS-1:0] eligible_r2;
 
-  // A candidate equal to the recovery in progress is kept, because a marked
-  // branch that resolves against its new path must be recovered again.
+  // There is no separate filter against the recovery in progress. Its R2
+  // edge squashed every younger tag and rename stays blocked until its
+  // restore, so the live check drops those. A mispredict on the recovery's
+  // own branch stays live and is kept.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       eligible_r2[port] = candidate_valid_q[port]
-                        & boq_live_q[candidate_q[port].tag.index]
-                        & ~(walker_block_q
-                          & progress_valid_q
-                          & tag_older(progress_tag_q, candidate_q[port].tag));
+                        & live_padded[candidate_q[port].tag.index];
     end
   end
 
   // ==========================================================================
-  // R2: early candidate
+  // R2: early leaf
   // ==========================================================================
-  // The candidate takes the lowest port slot that holds no mispredict, so the
-  // per-port restore read and redirect adders serve it unchanged. With every
-  // slot full it is dropped, which only delays the recovery to resolution.
-  logic             early_result_r2;
-  logic             early_evidence_squashed_r2;
-  logic [PORTS-1:0] early_slot_r2;
-  logic             early_kept_r2;
-  candidate_t       early_leaf_r2;
+  logic       early_result_r2;
+  logic       early_evidence_squashed_r2;
+  logic       early_kept_r2;
+  candidate_t early_leaf_r2;
 
   assign resolve_boq_early_tag_r2 = early_resolve_candidate_q.tag;
 
-  always_comb begin
-    early_slot_r2 = '0;
-    for (int port = PORTS - 1; port >= 0; port--) begin
-      if (!candidate_valid_q[port]) begin
-        early_slot_r2 = PORTS'(1) << port;
-      end
-    end
-  end
-
+  // A result for the target in this cycle wins over the candidate, and a
+  // kept older port mispredict squashes the event that raised it.
   always_comb begin
     early_result_r2            = 1'b0;
     early_evidence_squashed_r2 = 1'b0;
@@ -187,14 +188,10 @@ module ebr_resolve
   end
 
   assign early_kept_r2 = early_resolve_candidate_q.valid
-                       & (early_slot_r2 != '0)
-                       & boq_live_q[early_resolve_candidate_q.tag.index]
+                       & live_padded[early_resolve_candidate_q.tag.index]
                        & (boq_resolve_early_state_r2 == STATE_UNRESOLVED)
                        & ~early_result_r2
-                       & ~early_evidence_squashed_r2
-                       & ~(walker_block_q
-                         & progress_valid_q
-                         & tag_older(progress_tag_q, early_resolve_candidate_q.tag));
+                       & ~early_evidence_squashed_r2;
 
   always_comb begin
     early_leaf_r2.tag        = early_resolve_candidate_q.tag;
@@ -204,47 +201,51 @@ module ebr_resolve
     early_leaf_r2.target     = early_resolve_candidate_q.target;
     early_leaf_r2.pc         = boq_resolve_early_record_r2.pc;
     early_leaf_r2.compressed = boq_resolve_early_record_r2.compressed;
+    early_leaf_r2.marked     = 1'b0;
   end
 
-  // Leaves of the select: each port slot holds its mispredict or the candidate
-  candidate_t [PORTS-1:0] leaf_r2;
-  logic       [PORTS-1:0] leaf_eligible_r2;
+  // Leaves of the select
+  candidate_t [LEAVES-1:0] leaf_r2;
+  logic       [LEAVES-1:0] leaf_eligible_r2;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      leaf_r2[port]          = early_slot_r2[port] ? early_leaf_r2 : candidate_q[port];
-      leaf_eligible_r2[port] = eligible_r2[port] | (early_slot_r2[port] & early_kept_r2);
+      leaf_r2[port]          = candidate_q[port];
+      leaf_eligible_r2[port] = eligible_r2[port];
     end
+    leaf_r2[EARLY_LEAF]          = early_leaf_r2;
+    leaf_eligible_r2[EARLY_LEAF] = early_kept_r2;
   end
 
   // ==========================================================================
   // R2: oldest select
   // ==========================================================================
-  // Every pair of candidates is compared straight from the registers, in
-  // parallel with the live check, so the one-hot winner is two gates behind
-  // eligibility. Of two equal tags the lower port wins.
-  logic [PORTS-1:0][PORTS-1:0] beats_r2;
-  logic [PORTS-1:0]            winner_onehot_r2;
+  // Every pair of leaves is compared straight from the registers, in
+  // parallel with the live checks, so the one-hot winner is two gates behind
+  // eligibility. Of two equal tags the lower leaf wins, which puts a port
+  // result ahead of the early candidate.
+  logic [LEAVES-1:0][LEAVES-1:0] beats_r2;
+  logic [LEAVES-1:0]             winner_onehot_r2;
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      for (int other = 0; other < PORTS; other++) begin
-        if (other < port) begin
-          beats_r2[port][other] = tag_older(leaf_r2[port].tag, leaf_r2[other].tag);
-        end else if (other > port) begin
-          beats_r2[port][other] = ~tag_older(leaf_r2[other].tag, leaf_r2[port].tag);
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      for (int other = 0; other < LEAVES; other++) begin
+        if (other < leaf) begin
+          beats_r2[leaf][other] = tag_older(leaf_r2[leaf].tag, leaf_r2[other].tag);
+        end else if (other > leaf) begin
+          beats_r2[leaf][other] = ~tag_older(leaf_r2[other].tag, leaf_r2[leaf].tag);
         end else begin
-          beats_r2[port][other] = 1'b1;
+          beats_r2[leaf][other] = 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      winner_onehot_r2[port] = leaf_eligible_r2[port];
-      for (int other = 0; other < PORTS; other++) begin
-        winner_onehot_r2[port] &= ~leaf_eligible_r2[other] | beats_r2[port][other];
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      winner_onehot_r2[leaf] = leaf_eligible_r2[leaf];
+      for (int other = 0; other < LEAVES; other++) begin
+        winner_onehot_r2[leaf] &= ~leaf_eligible_r2[other] | beats_r2[leaf][other];
       end
     end
   end
@@ -256,23 +257,17 @@ module ebr_resolve
   logic       winner_valid_r2;
   logic       winner_early_r2;
   tag_t       winner_tag_r2;
-  rob_t       winner_rob_r2;
-  logic       winner_taken_r2;
-  pc_t        winner_target_r2;
 
   always_comb begin
     winner_r2 = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      winner_r2 |= leaf_r2[port] & {$bits(candidate_t){winner_onehot_r2[port]}};
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      winner_r2 |= leaf_r2[leaf] & {$bits(candidate_t){winner_onehot_r2[leaf]}};
     end
   end
 
   assign winner_valid_r2       = |leaf_eligible_r2;
-  assign winner_early_r2       = |(winner_onehot_r2 & early_slot_r2);
+  assign winner_early_r2       = winner_onehot_r2[EARLY_LEAF];
   assign winner_tag_r2         = winner_r2.tag;
-  assign winner_rob_r2         = winner_r2.rob;
-  assign winner_taken_r2       = winner_r2.taken;
-  assign winner_target_r2      = winner_r2.target;
   assign resolve_boq_winner_r2 = winner_tag_r2;
 
   // ==========================================================================
@@ -303,49 +298,29 @@ module ebr_resolve
   always_comb begin
     resolve_recovery_r2.valid       = winner_valid_r2 & ~rob_flush;
     resolve_recovery_r2.tag         = winner_tag_r2;
-    resolve_recovery_r2.rob         = winner_rob_r2;
+    resolve_recovery_r2.rob         = winner_r2.rob;
     resolve_recovery_r2.covering    = winner_r2.covering;
     resolve_recovery_r2.squash_mask = squash_mask_r2;
-    resolve_recovery_r2.taken       = winner_taken_r2;
-    resolve_recovery_r2.target      = winner_target_r2;
+    resolve_recovery_r2.taken       = winner_r2.taken;
+    resolve_recovery_r2.target      = winner_r2.target;
     resolve_recovery_r2.early       = winner_early_r2;
     resolve_recovery_r2.record      = early_resolve_candidate_q.record;
   end
 
   // ==========================================================================
-  // R2: candidates for other units
+  // R2: leaves for other units
   // ==========================================================================
-  // The checkpoint RAM is read for every cycle with a candidate, before the
+  // The checkpoint RAM is read in every cycle with a candidate, before the
   // winner is known, and the address is picked by the one-hot winner. The
-  // redirect adds each candidate's instruction length alongside the select.
+  // redirect adds each leaf's instruction length alongside the select.
   assign resolve_winner_onehot_r2   = winner_onehot_r2;
   assign resolve_checkpoint_read_r2 = (|candidate_valid_q) | early_resolve_candidate_q.valid;
 
   always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      resolve_checkpoint_covering_r2[port] = leaf_r2[port].covering;
-      resolve_frontend_pc_r2[port]         = leaf_r2[port].pc;
-      resolve_frontend_compressed_r2[port] = leaf_r2[port].compressed;
-    end
-  end
-
-  // ==========================================================================
-  // Recovery in progress
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      progress_valid_q <= 1'b0;
-      progress_tag_q   <= '0;
-    end else begin
-      if (rob_flush) begin
-        progress_valid_q <= 1'b0;
-      end else if (resolve_recovery_r2.valid) begin
-        progress_valid_q <= 1'b1;
-      end
-
-      if (resolve_recovery_r2.valid) begin
-        progress_tag_q <= winner_tag_r2;
-      end
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      resolve_checkpoint_covering_r2[leaf] = leaf_r2[leaf].covering;
+      resolve_frontend_pc_r2[leaf]         = leaf_r2[leaf].pc;
+      resolve_frontend_compressed_r2[leaf] = leaf_r2[leaf].compressed;
     end
   end
 
@@ -361,10 +336,55 @@ module ebr_resolve
       resolve_kill_q.valid <= resolve_recovery_r2.valid;
       if (resolve_recovery_r2.valid) begin
         resolve_kill_q.tag         <= winner_tag_r2;
-        resolve_kill_q.rob         <= winner_rob_r2;
+        resolve_kill_q.rob         <= winner_r2.rob;
         resolve_kill_q.squash_mask <= squash_mask_r2;
         resolve_kill_q.early       <= winner_early_r2;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  logic                     undone_r2;
+  logic [EVENT_COUNT_W-1:0] confirmed_r1;
+
+  // A marked branch is undone when its own mispredict wins R2
+  always_comb begin
+    undone_r2 = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      undone_r2 |= winner_onehot_r2[port] & candidate_q[port].marked;
+    end
+  end
+
+  // A marked result on its new path is confirmed unless the winner of the
+  // same cycle squashes it. A live tag is squashed exactly when it is younger
+  // than the winner, so one tag compare per port replaces a read of the
+  // squash mask.
+  always_comb begin
+    logic confirmed;
+    confirmed_r1 = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      confirmed    = resolve_early_marked_r1[port].valid
+                   & resolve_early_marked_r1[port].correct
+                   & ~(winner_valid_r2
+                     & tag_older(winner_tag_r2, execute_resolve_result_r1[port].tag));
+      confirmed_r1 = confirmed_r1 + EVENT_COUNT_W'(confirmed);
+    end
+  end
+
+  // Registered once, so every counter runs one cycle behind its stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_csr_mispredict_q <= 1'b0;
+      resolve_csr_early_q      <= 1'b0;
+      resolve_csr_confirmed_q  <= '0;
+      resolve_csr_undone_q     <= 1'b0;
+    end else begin
+      resolve_csr_mispredict_q <= resolve_recovery_r2.valid & ~winner_early_r2;
+      resolve_csr_early_q      <= resolve_recovery_r2.valid & winner_early_r2;
+      resolve_csr_confirmed_q  <= confirmed_r1;
+      resolve_csr_undone_q     <= resolve_recovery_r2.valid & undone_r2;
     end
   end
 
