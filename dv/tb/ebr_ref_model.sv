@@ -289,7 +289,8 @@ package ebr_ref_model_pkg;
     int                nested_oldest;
 
     // Oldest open branch as the collector sees it in this cycle, and the one
-    // found at the start of this cycle, which it sees in the next
+    // it sees in the next: the oldest open at the start of this cycle, else
+    // the first branch of the group accepted in this cycle
     bit                oldest_seen_valid;
     int                oldest_seen_tag;
     int                oldest_seen_rob;
@@ -810,6 +811,18 @@ package ebr_ref_model_pkg;
         end else begin
           replay_counter = replay_counter + slot_count;
           if (replay_counter > REPLAY_MAX + 1) replay_counter = REPLAY_MAX + 1;
+        end
+      end
+
+      // First branch of the group, when nothing was open at the start
+      if (accept && !oldest_start_valid) begin
+        for (int slot = 0; slot < WIDTH; slot++) begin
+          if (group.slot[slot].valid && group.slot[slot].branch) begin
+            oldest_start_valid = 1'b1;
+            oldest_start_tag   = tail_start;
+            oldest_start_rob   = rob_position(group.slot[slot].rob);
+            break;
+          end
         end
       end
 
