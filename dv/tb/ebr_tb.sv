@@ -137,6 +137,13 @@ module ebr_tb;
                ebr_fetch_redirect_o, ebr_csr_ready_o, ebr_csr_response_o, group, commit,
                results, event_ports, csr_request);
 
+    // Group presented with a flush, for a test that asks
+    if (flush_group_request && commit.flush) begin
+      group               = flush_group(commit.flush_head);
+      flush_group_head    = commit.flush_head;
+      flush_group_request = 1'b0;
+    end
+
     // Early kills are traced to their event through the reference model
     core.events.follow_model(ebr_cycle, u_scoreboard.model.lookup_stage.valid,
                              u_scoreboard.model.lookup_stage.taken.rob,

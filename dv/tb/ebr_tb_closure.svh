@@ -8,12 +8,21 @@
   localparam int YOUNGER_LABEL = 40;
   localparam int WALKER_LABEL  = 50;
   localparam int SIDE_LABEL    = 51;
+  localparam int SECOND_LABEL  = 52;
+  localparam int FRONT_LABEL   = 53;
   localparam int LEAF_FILLER   = 2;
   localparam int RECORD_COUNT  = 8;
+
+  localparam longint unsigned VIEW_OFFSET    = 64'h300;
+  localparam longint unsigned FLUSH_GROUP_PC = 64'h0000_0000_4000_7000;
 
   ebr_rob_entry leaf_younger[$];
   ebr_rob_entry leaf_walker;
   logic [63:0]  counter_mark[int];
+
+  // Group that the step presents with the next flush
+  bit           flush_group_request;
+  rob_t         flush_group_head;
 
   // ==========================================================================
   // Counters through the register port
@@ -73,10 +82,10 @@
   endtask
 
   // ==========================================================================
-  // oldest_view: the collector sees the oldest open branch one cycle late
+  // oldest_view: the collector's late copy of the oldest open branch
   // ==========================================================================
   // B is the only branch and resolves correctly `lead` cycles before the
-  // event of a younger instruction. The view of cycle e still holds B for a
+  // event of a younger instruction. The copy of cycle e still holds B for a
   // result in e-1, and no longer for one in e-2.
   task automatic view_result_case(int lead);
     ebr_rob_entry branch;
@@ -108,8 +117,25 @@
     finish_case();
   endtask
 
-  // B and the event's instruction share one group. An event in the next
-  // cycle does not see B yet.
+  // One event a cycle on each of the eight holders. Each takes a free
+  // record, so the last finds none when an earlier event holds one.
+  task automatic fill_records();
+    ebr_rob_entry holder;
+    for (int i = 0; i < RECORD_COUNT; i++) begin
+      wait_label(RECORD_LABEL + i, holder);
+      core.events.force_entry(holder, ebr_pkg::EVENT_TLB_MISSES, 0, 15);
+      @(posedge clk_i);
+    end
+  endtask
+
+  function automatic bit same_group(ebr_rob_entry first, ebr_rob_entry entry, int slot);
+    return entry.rename_cycle == first.rename_cycle &&
+           rob_place(entry.rob) == (rob_place(first.rob) + slot) % ROB_CIRCLE;
+  endfunction
+
+  // B and the event's instruction E share one group, and nothing else is
+  // open. The copy holds B from the next cycle, so the event takes a record
+  // and the eighth holder event after it finds none.
   task automatic view_allocation_case(int delay);
     ebr_rob_entry branch;
     ebr_rob_entry event_inst;
@@ -120,10 +146,11 @@
     mark_counters();
     void'(directed.add_held(BRANCH_LABEL, 1'b0, PREDICT_CORRECT, CONFIDENCE_HIGH));
     void'(add_labelled_alu(EVENT_LABEL));
+    for (int i = 0; i < RECORD_COUNT; i++) void'(add_labelled_alu(RECORD_LABEL + i));
     directed.add_alu(WIDTH, 1'b1);
     wait_label(EVENT_LABEL, event_inst);
     wait_label(BRANCH_LABEL, branch);
-    require(branch.rename_cycle == ebr_cycle && event_inst.rename_cycle == ebr_cycle,
+    require(branch.rename_cycle == ebr_cycle && same_group(branch, event_inst, 1),
             $sformatf("%s: branch renamed in cycle %0d, event instruction in %0d, now %0d",
                       label, branch.rename_cycle, event_inst.rename_cycle, ebr_cycle));
 
@@ -132,9 +159,131 @@
     require(event_cycle == branch.rename_cycle + 64'(delay),
             $sformatf("%s: allocation in cycle %0d, event in %0d", label, branch.rename_cycle,
                       event_cycle));
+    @(posedge clk_i);
+    fill_records();
     repeat (6) @(posedge clk_i);
     read_counter_block();
-    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, (delay == 1) ? 1 : 0);
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, 0);
+    expect_count(label, "NO_RECORD", CSR_NO_RECORD, 1);
+    expect_count(label, "EVENTS_DROPPED", CSR_EVENTS_DROPPED, 0);
+    finish_case();
+  endtask
+
+  // The group holds A, B1, E and B2 from slot 0, and nothing else is open.
+  // The copy holds B1, the first branch of the group, so an event of E in
+  // the next cycle sees B1 and one of A is a false alarm.
+  task automatic view_slot_case(bit front);
+    ebr_rob_entry first;
+    ebr_rob_entry branch;
+    ebr_rob_entry event_inst;
+    ebr_rob_entry second;
+    string        label = $sformatf("oldest_view first branch in slot 1, event of slot %0d",
+                                    front ? 0 : 2);
+
+    start_case(-1);
+    core.commit_hold = 1'b1;
+    mark_counters();
+    void'(add_labelled_alu(FRONT_LABEL));
+    void'(directed.add_held(BRANCH_LABEL, 1'b0, PREDICT_CORRECT, CONFIDENCE_HIGH));
+    void'(add_labelled_alu(EVENT_LABEL));
+    void'(directed.add_held(SECOND_LABEL, 1'b0, PREDICT_CORRECT, CONFIDENCE_HIGH));
+    directed.add_alu(WIDTH, 1'b1);
+    wait_label(FRONT_LABEL, first);
+    wait_label(BRANCH_LABEL, branch);
+    wait_label(EVENT_LABEL, event_inst);
+    wait_label(SECOND_LABEL, second);
+    require(first.rename_cycle == ebr_cycle && same_group(first, branch, 1) &&
+            same_group(first, event_inst, 2) && same_group(first, second, 3),
+            $sformatf("%s: slots 0 to 3 renamed in cycles %0d %0d %0d %0d, now %0d", label,
+                      first.rename_cycle, branch.rename_cycle, event_inst.rename_cycle,
+                      second.rename_cycle, ebr_cycle));
+
+    raise_event(front ? first : event_inst);
+    repeat (6) @(posedge clk_i);
+    read_counter_block();
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, front ? 1 : 0);
+    expect_count(label, "EVENTS_DROPPED", CSR_EVENTS_DROPPED, 0);
+    finish_case();
+  endtask
+
+  // A flush in cycle f refetches B and E, and rename takes them in one
+  // group in f+1, when nothing is open. An event of E in f+2 sees B.
+  task automatic view_refetch_case();
+    ebr_rob_entry branch;
+    ebr_rob_entry event_inst;
+    string        label = "oldest_view group in the cycle after a flush";
+
+    start_case(-1);
+    core.commit_hold = 1'b1;
+    mark_counters();
+    void'(directed.add_held(BRANCH_LABEL, 1'b0, PREDICT_CORRECT, CONFIDENCE_HIGH));
+    void'(add_labelled_alu(EVENT_LABEL));
+    directed.add_alu(WIDTH, 1'b1);
+    wait_label(EVENT_LABEL, event_inst);
+    repeat (2) @(posedge clk_i);
+
+    core.interrupt_request = 1'b1;
+    repeat (2) @(posedge clk_i);
+    wait_label(BRANCH_LABEL, branch);
+    wait_label(EVENT_LABEL, event_inst);
+    require(branch.rename_cycle == core.flush_cycle + 1 && same_group(branch, event_inst, 1),
+            $sformatf("%s: flush in cycle %0d, refetched B and E renamed in %0d and %0d",
+                      label, core.flush_cycle, branch.rename_cycle, event_inst.rename_cycle));
+    raise_event(event_inst);
+    require(event_cycle == core.flush_cycle + 2,
+            $sformatf("%s: flush in cycle %0d, event in %0d", label, core.flush_cycle,
+                      event_cycle));
+    repeat (6) @(posedge clk_i);
+    read_counter_block();
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, 0);
+    expect_count(label, "EVENTS_DROPPED", CSR_EVENTS_DROPPED, 0);
+    expect_count(label, "NO_RECORD", CSR_NO_RECORD, 0);
+    finish_case();
+  endtask
+
+  // Full group with a branch in slot 0, for the step to present with a
+  // flush. The core model never renames in a flush cycle.
+  function automatic rename_group_t flush_group(rob_t head);
+    rename_group_t group = '0;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      group.slot[slot].valid = 1'b1;
+      group.slot[slot].rob   = rob_add(head, (ROB_INDEX_W + 1)'(slot));
+    end
+    group.slot[0].branch                = 1'b1;
+    group.slot[0].info.pc               = FLUSH_GROUP_PC;
+    group.slot[0].info.kind             = KIND_CONDITIONAL;
+    group.slot[0].info.predicted_target = FLUSH_GROUP_PC + 64'd64;
+    group.freelist_head                 = freelist_head_t'(core.rename.head);
+    return group;
+  endfunction
+
+  // A group with a branch in slot 0 comes with a flush in cycle f, and
+  // nothing else is open. The group hands out no tag and the copy of f+1
+  // holds no branch, so an event of slot 1 in f+1 is a false alarm.
+  task automatic view_flush_group_case();
+    event_t offered = '0;
+    string  label = "oldest_view group presented with a flush";
+
+    start_case(-1);
+    mark_counters();
+    core.flush_head_request = rob_place(core.rob.head);
+    flush_group_request     = 1'b1;
+    core.interrupt_request  = 1'b1;
+    @(posedge clk_i);
+    require(!flush_group_request && core.flush_cycle == ebr_cycle,
+            $sformatf("%s: no group went with the flush", label));
+
+    offered.event_class = EVENT_NULL_PAGE;
+    offered.rob         = rob_add(flush_group_head, 1);
+    offered.pc          = FLUSH_GROUP_PC + 64'd4;
+    offered.address     = 64'h10;
+    core.events.force_event(EVENT_PORT_LOAD_STORE, offered);
+    event_cycle = ebr_cycle + 1;
+    repeat (6) @(posedge clk_i);
+    read_counter_block();
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, 1);
+    expect_count(label, "EVENTS_DROPPED", CSR_EVENTS_DROPPED, 0);
+    expect_count(label, "NO_RECORD", CSR_NO_RECORD, 0);
     finish_case();
   endtask
 
@@ -239,13 +388,140 @@
     finish_case();
   endtask
 
+  // The prefix commits before B and E are fetched, so B's group, with B in
+  // slot 0 and E in slot 1, comes when nothing is open.
+  task automatic view_group_setup(bit branch_wrong, bit hold_commit);
+    ebr_directed_instruction inst;
+
+    start_case(-1);
+    directed.rebase(VIEW_OFFSET);
+    add_history_prefix();
+    quiesce();
+    mark_counters();
+    core.commit_hold = hold_commit;
+    inst = directed.add_held(BRANCH_LABEL, branch_wrong, PREDICT_CORRECT, CONFIDENCE_HIGH);
+    if (branch_wrong) begin
+      inst.predict_mode    = PREDICT_WRONG;
+      directed.build_wrong = 1'b1;
+    end
+    void'(add_labelled_alu(EVENT_LABEL));
+    directed.add_alu(2 * WIDTH, 1'b1);
+    wait_label(BRANCH_LABEL, target_branch);
+    wait_label(EVENT_LABEL, event_entry);
+  endtask
+
+  // B's kill squashes E and writes the distance 1
+  task automatic view_group_train();
+    view_group_setup(1'b1, 1'b0);
+    repeat (3) @(posedge clk_i);
+    raise_event(event_entry);
+    repeat (4) @(posedge clk_i);
+    core.execute.force_outcome(0, target_branch);
+    repeat (4) @(posedge clk_i);
+    finish_case();
+  endtask
+
+  // Two rounds train E's entry to distance 1 and confidence 2. An event of E
+  // in the cycle after the group then flips B, with its kill in e+3.
+  task automatic view_trained_case();
+    int unsigned kills_before;
+    string       label = "oldest_view trained event in the cycle after the allocation";
+
+    for (int round = 0; round < 2; round++) view_group_train();
+    view_group_setup(1'b1, 1'b1);
+    require(target_branch.rename_cycle == ebr_cycle && same_group(target_branch, event_entry, 1),
+            $sformatf("%s: B renamed in cycle %0d, E in %0d, now %0d", label,
+                      target_branch.rename_cycle, event_entry.rename_cycle, ebr_cycle));
+    require(model_confidence(event_entry) == 2,
+            $sformatf("%s: the reference model's entry holds confidence %0d, expected 2",
+                      label, model_confidence(event_entry)));
+    kills_before = core.early_kills;
+    kill_log.delete();
+
+    raise_event(event_entry);
+    wait_early(kills_before, 8);
+    expect_early(label, target_branch, kills_before, 1'b1);
+    if (kill_log.size() == 1) begin
+      require(kill_log[0].pc == target_branch.inst.decoded_target && kill_log[0].taken,
+              $sformatf("%s: redirect to %h taken %0d, expected %h taken 1", label,
+                        kill_log[0].pc, kill_log[0].taken, target_branch.inst.decoded_target));
+    end
+    wait_recovery_done();
+    core.execute.force_outcome(0, target_branch);
+    repeat (6) @(posedge clk_i);
+    read_counter_block();
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, 0);
+    expect_count(label, "NO_RECORD", CSR_NO_RECORD, 0);
+    expect_count(label, "EARLY", CSR_EARLY, 1);
+    expect_count(label, "EARLY_CONFIRMED", CSR_EARLY_CONFIRMED, 1);
+    expect_count(label, "MISPREDICTS", CSR_MISPREDICTS, 0);
+    finish_case();
+  endtask
+
+  // E's entry is trained to confidence 2, then B resolves correctly in e-1.
+  // The event still sees B, takes a record and predicts B, which E2 finds
+  // resolved, so nothing recovers. E's commit trains the record down to 1,
+  // so the next round makes no prediction and its kill of B trains 2 again,
+  // and the round after that flips B early.
+  task automatic view_late_result_case();
+    int unsigned kills_before;
+    string       label = "oldest_view trained event in the cycle after B resolves";
+
+    train_round();
+    train_round();
+    early_setup(1'b0, 1'b0, 1'b0, 1'b1);
+    require(model_confidence(event_entry) == 2,
+            $sformatf("%s: the reference model's entry holds confidence %0d, expected 2",
+                      label, model_confidence(event_entry)));
+    mark_counters();
+    kills_before = core.early_kills;
+    core.execute.force_outcome(0, target_branch);
+    @(posedge clk_i);
+    raise_event(event_entry);
+    repeat (6) @(posedge clk_i);
+    require(event_cycle == target_branch.resolve_cycle + 1,
+            $sformatf("%s: result in cycle %0d, event in %0d", label,
+                      target_branch.resolve_cycle, event_cycle));
+    expect_early(label, target_branch, kills_before, 1'b0);
+    read_counter_block();
+    expect_count(label, "FALSE_ALARMS", CSR_FALSE_ALARMS, 0);
+    expect_count(label, "NO_RECORD", CSR_NO_RECORD, 0);
+    expect_count(label, "EARLY", CSR_EARLY, 0);
+    finish_case();
+    require(model_confidence(event_entry) == 1,
+            $sformatf("%s: the reference model's entry holds confidence %0d after E's commit, %s",
+                      label, model_confidence(event_entry), "expected 1"));
+
+    early_setup(1'b1, 1'b0, 1'b0, 1'b0);
+    kills_before = core.early_kills;
+    raise_event(event_entry);
+    repeat (4) @(posedge clk_i);
+    expect_early({label, ", next round"}, target_branch, kills_before, 1'b0);
+    core.execute.force_outcome(0, target_branch);
+    repeat (4) @(posedge clk_i);
+    finish_case();
+
+    early_setup(1'b1, 1'b0, 1'b0, 1'b0);
+    kills_before = core.early_kills;
+    raise_event(event_entry);
+    wait_early(kills_before, 8);
+    expect_early({label, ", round after"}, target_branch, kills_before, 1'b1);
+    finish_case();
+  endtask
+
   task automatic test_oldest_view();
     for (int lead = 0; lead <= 2; lead++) view_result_case(lead);
     view_allocation_case(1);
     view_allocation_case(2);
+    view_slot_case(1'b1);
+    view_slot_case(1'b0);
+    view_refetch_case();
+    view_flush_group_case();
     view_flush_case(0);
     view_flush_case(1);
     for (int lead = -1; lead <= 1; lead++) view_nested_case(lead);
+    view_trained_case();
+    view_late_result_case();
     read_counters();
   endtask
 
