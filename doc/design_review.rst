@@ -11,8 +11,10 @@ Eindhoven-BRU design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan added cases SR-1 to
-SR-4. The table gives each failing case, its severity, the fix, and the test
-or run that covers it. A test named here is a line of
+SR-4. A later change to the collector's view of the oldest unresolved branch
+was reviewed by a reviewer who read only the specification and the change,
+which gave SR-5 to SR-7. The table gives each failing case, its severity, the
+fix, and the test or run that covers it. A test named here is a line of
 ``dv/tests/regression.list`` unless it is marked as a checker assertion.
 
 .. list-table:: Review findings
@@ -129,3 +131,38 @@ or run that covers it. A test named here is a line of
        taken target, and the target is compared whenever both directions
        are taken.
      - ``conditional_target``
+   * - SR-5
+     - A branch B and a younger instruction E are allocated in one group in
+       cycle c-1, and no older branch is open. The view of cycle c holds no
+       branch, so an event of E is counted as a false alarm and loses its
+       early recovery.
+     - medium
+     - When no branch was open at the start of c-1, the collector's copy
+       holds the first branch of the group accepted in c-1, if it has one.
+       It holds no branch in the cycle after a flush.
+     - ``oldest_view`` (an event in the cycle after B's group, untrained and
+       with a trained entry, a first branch in slot 1, a group in the cycle
+       after a flush, and a group presented with the flush)
+   * - SR-6
+     - B, the only older open branch, resolves correctly in cycle e-1. The
+       text left open whether the event of cycle e is then a false alarm,
+       and a collector that read B's state in e dropped the event with no
+       record, so its entry was never trained.
+     - medium
+     - The results of e-1 are not yet seen, so the event is not a false
+       alarm. It takes a record and is trained as any other event, which
+       the specification now states.
+     - ``oldest_view`` (a result one and two cycles before the event, and a
+       trained entry lowered by the record at the event's commit, so that
+       the next round makes no prediction)
+   * - SR-7
+     - The rule named "the oldest branch that was live and unresolved or
+       marked" and said that the kills of c-1 are not yet seen. It could be
+       read to include a marked branch that is no longer live, and a kill
+       visible in c-1 was decided in R2 of c-2 and is already applied.
+     - low
+     - The paragraph was rewritten around a registered copy of the oldest
+       live branch that was unresolved or marked, with the results, the
+       recoveries decided in R2 and the commits of c-1 not yet seen.
+     - ``oldest_view`` (results before the event, events after a flush, and
+       the nested count with B resolving around the third mispredict)
