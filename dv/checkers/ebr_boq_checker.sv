@@ -24,6 +24,7 @@ module ebr_boq_checker
   input  recovery_t                         resolve_recovery_r2,
   input  logic           [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
   input  logic                              rob_flush,
+  input  branch_position_t                  boq_oldest_unresolved_q,
   input  branch_state_e  [TAGS-1:0]         state_q
 );
 
@@ -296,6 +297,44 @@ module ebr_boq_checker
   a_flush_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rob_flush |=> boq_live_q == '0 && boq_head_q == boq_tail_q &&
                   int'(boq_free_tags_q) == TAGS);
+
+  // ==========================================================================
+  // Oldest unresolved branch
+  // ==========================================================================
+  // Walked from the head over the shadow state, and compared one cycle later
+  branch_position_t oldest_model;
+
+  always_comb begin
+    tag_t walk;
+    oldest_model = '0;
+    walk         = boq_head_q;
+    for (int step = 0; step < TAGS; step++) begin
+      if (!oldest_model.valid && boq_live_q[walk.index]
+          && shadow_state[walk.index] != STATE_RESOLVED) begin
+        oldest_model.valid = 1'b1;
+        oldest_model.tag   = walk;
+        oldest_model.rob   = shadow_record[walk.index].rob;
+      end
+      walk = step_tag(walk, 1);
+    end
+  end
+
+  a_oldest_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> boq_oldest_unresolved_q.valid == ($past(oldest_model.valid) && !$past(rob_flush)))
+    else $error("oldest unresolved valid %b, expected %b",
+                $sampled(boq_oldest_unresolved_q.valid),
+                $past(oldest_model.valid) && !$past(rob_flush));
+
+  a_oldest_position: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> !boq_oldest_unresolved_q.valid ||
+             (boq_oldest_unresolved_q.tag == $past(oldest_model.tag) &&
+              boq_oldest_unresolved_q.rob == $past(oldest_model.rob)))
+    else $error("oldest unresolved tag %h rob %h, expected tag %h rob %h",
+                $sampled(boq_oldest_unresolved_q.tag), $sampled(boq_oldest_unresolved_q.rob),
+                $past(oldest_model.tag), $past(oldest_model.rob));
+
+  a_oldest_after_reset: assert property (@(posedge clk_i)
+    $rose(rst_ni) |-> !boq_oldest_unresolved_q.valid);
 
 endmodule : ebr_boq_checker
 

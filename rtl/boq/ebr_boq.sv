@@ -22,7 +22,11 @@ module ebr_boq
 
   // Resolution reads
   input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
+  // The queue reads no result valid. The port is kept for the top's
+  // connection.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic           [PORTS-1:0]        execute_boq_valid_r1,
+  /* verilator lint_on UNUSEDSIGNAL */
   output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
   output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
   input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,
@@ -347,61 +351,40 @@ module ebr_boq
   // ==========================================================================
   // Oldest unresolved branch
   // ==========================================================================
-  // The search runs on the state after this edge without the squash, which
-  // comes late from the oldest select. A squash can only remove the found
-  // branch when it is younger than the winner, and then every older branch
-  // is resolved, so the winner alone corrects the result.
-  // Raw result tags stand in for the kept ones and commits are left out,
-  // which keeps the queue reads off this path: a dropped result or a
-  // committed branch never names a pending entry. The group's branches are
-  // younger than every live one, so they are looked at only when no live
-  // branch is pending, and then the first of them sits at the tail.
-  tag_mask_t        pending_next;
-  tag_mask_t        upper_pending;
-  tag_mask_t        lower_pending;
-  tag_mask_t        upper_first;
-  tag_mask_t        lower_first;
-  tag_mask_t        oldest_onehot;
-  logic             upper_found;
+  // The search reads the registered queue state only and its result is
+  // registered, so the collector sees the state at the start of the previous
+  // cycle. This keeps the result ports and the late kill off the search.
+  tag_mask_t              pending;
+  tag_mask_t              upper_pending;
+  tag_mask_t              lower_pending;
+  tag_mask_t              oldest_onehot;
+  logic                   upper_found;
   logic [TAG_INDEX_W-1:0] oldest_index;
-  rob_t             oldest_rob;
-  branch_position_t oldest_next;
-  logic             oldest_squashed;
-  logic             group_branch_found;
-  rob_t             group_branch_rob;
+  rob_t                   oldest_rob;
 
-  // Every tag index is checked against the results, valid or not, so the
-  // valid bits join last.
+  // Entries from the head index up are older than those below it
   always_comb begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      logic resolving;
-      resolving = 1'b0;
-      for (int port = 0; port < PORTS; port++) begin
-        resolving |= execute_boq_valid_r1[port]
-                   & (resolve_boq_tag_r1[port].index == TAG_INDEX_W'(entry));
-      end
-      pending_next[entry] = live_q[entry] & (state_q[entry] != STATE_RESOLVED) & ~resolving;
-      upper_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) >= head_q.index);
-      lower_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) < head_q.index);
+      pending[entry]       = live_q[entry] & (state_q[entry] != STATE_RESOLVED);
+      upper_pending[entry] = pending[entry] & (TAG_INDEX_W'(entry) >= head_q.index);
+      lower_pending[entry] = pending[entry] & (TAG_INDEX_W'(entry) < head_q.index);
     end
   end
 
-  // Lowest set bit of each half, by groups of eight, so no carry chain
-  // runs along the 128 entries
+  // Lowest set bit, by groups of eight, so no carry chain runs along the
+  // entries
   function automatic tag_mask_t lowest_set(input tag_mask_t bits);
     localparam int unsigned GROUP  = 8;
     localparam int unsigned GROUPS = (TAGS + GROUP - 1) / GROUP;
-    logic [GROUPS-1:0] group_any;
-    logic              group_before;
-    logic              bit_before;
-    tag_mask_t         first;
+    logic [GROUPS*GROUP-1:0] padded;
+    logic [GROUPS-1:0]       group_any;
+    logic                    group_before;
+    logic                    bit_before;
+    tag_mask_t               first;
+    padded           = '0;
+    padded[TAGS-1:0] = bits;
     for (int group = 0; group < GROUPS; group++) begin
-      group_any[group] = 1'b0;
-      for (int offset = 0; offset < GROUP; offset++) begin
-        if (group * GROUP + offset < TAGS) begin
-          group_any[group] |= bits[group*GROUP+offset];
-        end
-      end
+      group_any[group] = |padded[group*GROUP+:GROUP];
     end
     for (int group = 0; group < GROUPS; group++) begin
       group_before = 1'b0;
@@ -419,10 +402,8 @@ module ebr_boq
     return first;
   endfunction
 
-  assign upper_first   = lowest_set(upper_pending);
-  assign lower_first   = lowest_set(lower_pending);
   assign upper_found   = |upper_pending;
-  assign oldest_onehot = upper_found ? upper_first : lower_first;
+  assign oldest_onehot = upper_found ? lowest_set(upper_pending) : lowest_set(lower_pending);
 
   always_comb begin
     oldest_index = '0;
@@ -435,69 +416,15 @@ module ebr_boq
     end
   end
 
-  always_comb begin
-    group_branch_found = 1'b0;
-    group_branch_rob   = '0;
-    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
-      if (slot_allocate_a[slot]) begin
-        group_branch_found = 1'b1;
-        group_branch_rob   = rename_boq_group_a.slot[slot].rob;
-      end
-    end
-  end
-
-  always_comb begin
-    if (|pending_next) begin
-      oldest_next.valid     = 1'b1;
-      oldest_next.tag.index = oldest_index;
-      oldest_next.tag.wrap  = upper_found ? head_q.wrap : ~head_q.wrap;
-      oldest_next.rob       = oldest_rob;
-    end else begin
-      oldest_next.valid = group_branch_found;
-      oldest_next.tag   = tail_q;
-      oldest_next.rob   = group_branch_rob;
-    end
-  end
-
-  // Squash of the found branch
-  // The winner is compared with every pending entry instead of with the
-  // found one, so the late winner tag skips the search and the encoder. Within
-  // one half all entries share a wrap bit, so the found branch is younger
-  // than the winner exactly when every pending entry of its half lies past
-  // the winner's index (same wrap) or any of them lies before it (other wrap).
-  tag_mask_t winner_below;
-  tag_mask_t winner_above;
-  logic      upper_squashed;
-  logic      lower_squashed;
-  logic      pending_squashed;
-
-  always_comb begin
-    for (int entry = 0; entry < TAGS; entry++) begin
-      winner_below[entry] = resolve_recovery_r2.tag.index < TAG_INDEX_W'(entry);
-      winner_above[entry] = resolve_recovery_r2.tag.index > TAG_INDEX_W'(entry);
-    end
-  end
-
-  assign upper_squashed = (resolve_recovery_r2.tag.wrap == head_q.wrap)
-                        ? ~|(upper_pending & ~winner_below)
-                        : |(upper_pending & winner_above);
-  assign lower_squashed = (resolve_recovery_r2.tag.wrap != head_q.wrap)
-                        ? ~|(lower_pending & ~winner_below)
-                        : |(lower_pending & winner_above);
-
-  assign pending_squashed = upper_found ? upper_squashed : lower_squashed;
-
-  assign oldest_squashed = resolve_recovery_r2.valid
-                         & ((|pending_next) ? pending_squashed
-                                            : tag_older(resolve_recovery_r2.tag, tail_q));
-
+  // Nothing is seen in the cycle after a flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boq_oldest_unresolved_q <= '0;
     end else begin
-      boq_oldest_unresolved_q.valid <= oldest_next.valid & ~oldest_squashed & ~rob_flush;
-      boq_oldest_unresolved_q.tag   <= oldest_next.tag;
-      boq_oldest_unresolved_q.rob   <= oldest_next.rob;
+      boq_oldest_unresolved_q.valid     <= (|pending) & ~rob_flush;
+      boq_oldest_unresolved_q.tag.index <= oldest_index;
+      boq_oldest_unresolved_q.tag.wrap  <= upper_found ? head_q.wrap : ~head_q.wrap;
+      boq_oldest_unresolved_q.rob       <= oldest_rob;
     end
   end
 
