@@ -55,14 +55,12 @@ module ebr_boq
   // so each bank takes at most one write per cycle and the slot mux sits in
   // front of the banks, not in front of every entry. WIDTH must be a power
   // of two that divides TAGS to keep the low bits across the wrap.
-  localparam int unsigned ROW_W = TAG_INDEX_W - SLOT_W;
-
   if ((WIDTH < 2) || ((WIDTH & (WIDTH - 1)) != 0) || ((TAGS % WIDTH) != 0)) begin : g_bank_check
     $error("ebr_boq: WIDTH must be a power of two that divides TAGS");
   end
 
   typedef logic [SLOT_W-1:0] bank_t;
-  typedef logic [ROW_W-1:0]  row_t;
+  typedef logic [WIDTH-1:0]  rank_onehot_t;
 
   // ==========================================================================
   // Storage
@@ -83,27 +81,41 @@ module ebr_boq
   // Allocation
   // ==========================================================================
   logic           [WIDTH-1:0]        slot_allocate_a;
-  logic           [SLOT_COUNT_W-1:0] slot_rank_a [WIDTH];
+  logic           [SLOT_COUNT_W-1:0] slot_rank_a        [WIDTH];
+  rank_onehot_t                      slot_rank_onehot_a [WIDTH];
   logic           [SLOT_COUNT_W-1:0] allocate_count_a;
-  bank_t                             slot_bank_a [WIDTH];
   branch_record_t [WIDTH-1:0]        slot_record_a;
 
   // Rank within the group
   always_comb begin
     allocate_count_a = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      slot_allocate_a[slot] = rename_boq_group_a.slot[slot].valid &
-                              rename_boq_group_a.slot[slot].branch;
-      slot_rank_a[slot]     = allocate_count_a;
-      allocate_count_a      = allocate_count_a + SLOT_COUNT_W'(slot_allocate_a[slot]);
+      slot_allocate_a[slot]    = rename_boq_group_a.slot[slot].valid &
+                                 rename_boq_group_a.slot[slot].branch;
+      slot_rank_a[slot]        = allocate_count_a;
+      slot_rank_onehot_a[slot] = rank_onehot_t'(1) << slot_rank_a[slot];
+      allocate_count_a         = allocate_count_a + SLOT_COUNT_W'(slot_allocate_a[slot]);
     end
   end
 
-  // Slot tags and banks
+  // Tags after the tail, from registered state only
+  tag_t [WIDTH-1:0] tail_step;
+
+  always_comb begin
+    for (int step = 0; step < WIDTH; step++) begin
+      tail_step[step] = tag_add(tail_q, TAG_COUNT_W'(step));
+    end
+  end
+
+  // Slot tags
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      boq_slot_tag_a[slot] = tag_add(tail_q, TAG_COUNT_W'(slot_rank_a[slot]));
-      slot_bank_a[slot]    = bank_t'(tail_q.index[SLOT_W-1:0] + bank_t'(slot_rank_a[slot]));
+      boq_slot_tag_a[slot] = '0;
+      for (int step = 0; step < WIDTH; step++) begin
+        if (slot_rank_onehot_a[slot][step]) begin
+          boq_slot_tag_a[slot] |= tail_step[step];
+        end
+      end
     end
   end
 
@@ -126,32 +138,54 @@ module ebr_boq
   end
 
   // Bank write ports
-  logic           [WIDTH-1:0] bank_write_a;
-  row_t                       bank_row_a    [WIDTH];
-  branch_record_t             bank_record_a [WIDTH];
+  // Each bank takes the slot whose rank is the bank's distance from the
+  // tail, so the slot select is a one-hot match against a registered value.
+  rank_onehot_t     bank_rank_onehot [WIDTH];
+  logic [WIDTH-1:0] bank_slot_a      [WIDTH];
+  logic [WIDTH-1:0] bank_write_a;
+  branch_record_t   bank_record_a    [WIDTH];
 
   always_comb begin
     for (int bank = 0; bank < WIDTH; bank++) begin
-      bank_write_a[bank]  = 1'b0;
-      bank_row_a[bank]    = '0;
-      bank_record_a[bank] = '0;
+      bank_rank_onehot[bank] = rank_onehot_t'(1) << bank_t'(bank_t'(bank) -
+                                                            tail_q.index[SLOT_W-1:0]);
+      bank_record_a[bank]    = '0;
       for (int slot = 0; slot < WIDTH; slot++) begin
-        if (slot_allocate_a[slot] && (slot_bank_a[slot] == bank_t'(bank))) begin
-          bank_write_a[bank]  = 1'b1;
-          bank_row_a[bank]    = bank_row_a[bank] | boq_slot_tag_a[slot].index[TAG_INDEX_W-1:SLOT_W];
-          bank_record_a[bank] = bank_record_a[bank] | slot_record_a[slot];
-        end
+        bank_slot_a[bank][slot] = slot_allocate_a[slot] &
+                                  |(slot_rank_onehot_a[slot] & bank_rank_onehot[bank]);
+        bank_record_a[bank]     = bank_record_a[bank]
+                                | (slot_record_a[slot]
+                                   & {$bits(branch_record_t){bank_slot_a[bank][slot]}});
+      end
+      bank_write_a[bank] = |bank_slot_a[bank];
+    end
+  end
+
+  // Entries the group can reach
+  // These are the next WIDTH tags from the tail that are free, taken from
+  // registered state.
+  tag_mask_t entry_window;
+
+  always_comb begin
+    entry_window = '0;
+    for (int step = 0; step < WIDTH; step++) begin
+      if (TAG_COUNT_W'(step) < free_tags_q) begin
+        entry_window[tail_step[step].index] = 1'b1;
       end
     end
   end
 
   // Entry write enables
+  // Records of the whole window are written whenever the group allocates,
+  // which keeps the rank count off the record enables. An entry that no slot
+  // lands in is free and takes zeros, and no free record is read.
   tag_mask_t entry_allocate_a;
+  tag_mask_t entry_open_a;
 
   always_comb begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      entry_allocate_a[entry] = bank_write_a[bank_t'(entry)] &&
-                                (bank_row_a[bank_t'(entry)] == row_t'(entry >> SLOT_W));
+      entry_allocate_a[entry] = entry_window[entry] & bank_write_a[bank_t'(entry)];
+      entry_open_a[entry]     = entry_window[entry] & (|slot_allocate_a);
     end
   end
 
@@ -313,7 +347,7 @@ module ebr_boq
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      if (entry_allocate_a[entry]) begin
+      if (entry_open_a[entry]) begin
         record_q[entry] <= bank_record_a[bank_t'(entry)];
       end else if (entry_winner_r2[entry]) begin
         record_q[entry].current_taken  <= resolve_recovery_r2.taken;
