@@ -60,7 +60,6 @@ module ebr_boq
   end
 
   typedef logic [SLOT_W-1:0] bank_t;
-  typedef logic [WIDTH-1:0]  rank_onehot_t;
 
   // ==========================================================================
   // Storage
@@ -81,21 +80,23 @@ module ebr_boq
   // Allocation
   // ==========================================================================
   logic           [WIDTH-1:0]        slot_allocate_a;
-  logic           [SLOT_COUNT_W-1:0] slot_rank_a        [WIDTH];
-  rank_onehot_t                      slot_rank_onehot_a [WIDTH];
+  logic           [SLOT_COUNT_W-1:0] slot_rank_a [WIDTH];
   logic           [SLOT_COUNT_W-1:0] allocate_count_a;
   branch_record_t [WIDTH-1:0]        slot_record_a;
 
   // Rank within the group
+  // Each slot counts the branches before it on its own, so no carry runs
+  // from slot to slot.
   always_comb begin
-    allocate_count_a = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      slot_allocate_a[slot]    = rename_boq_group_a.slot[slot].valid &
-                                 rename_boq_group_a.slot[slot].branch;
-      slot_rank_a[slot]        = allocate_count_a;
-      slot_rank_onehot_a[slot] = rank_onehot_t'(1) << slot_rank_a[slot];
-      allocate_count_a         = allocate_count_a + SLOT_COUNT_W'(slot_allocate_a[slot]);
+      slot_allocate_a[slot] = rename_boq_group_a.slot[slot].valid &
+                              rename_boq_group_a.slot[slot].branch;
     end
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      slot_rank_a[slot] = SLOT_COUNT_W'($countones(slot_allocate_a &
+                                                   ((WIDTH'(1) << slot) - WIDTH'(1))));
+    end
+    allocate_count_a = SLOT_COUNT_W'($countones(slot_allocate_a));
   end
 
   // Tags after the tail, from registered state only
@@ -110,12 +111,7 @@ module ebr_boq
   // Slot tags
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      boq_slot_tag_a[slot] = '0;
-      for (int step = 0; step < WIDTH; step++) begin
-        if (slot_rank_onehot_a[slot][step]) begin
-          boq_slot_tag_a[slot] |= tail_step[step];
-        end
-      end
+      boq_slot_tag_a[slot] = tail_step[bank_t'(slot_rank_a[slot])];
     end
   end
 
@@ -139,20 +135,18 @@ module ebr_boq
 
   // Bank write ports
   // Each bank takes the slot whose rank is the bank's distance from the
-  // tail, so the slot select is a one-hot match against a registered value.
-  rank_onehot_t     bank_rank_onehot [WIDTH];
-  logic [WIDTH-1:0] bank_slot_a      [WIDTH];
-  logic [WIDTH-1:0] bank_write_a;
-  branch_record_t   bank_record_a    [WIDTH];
+  // tail, so the slot select compares the rank with a registered value.
+  logic [SLOT_COUNT_W-1:0] bank_rank     [WIDTH];
+  logic [WIDTH-1:0]        bank_slot_a   [WIDTH];
+  logic [WIDTH-1:0]        bank_write_a;
+  branch_record_t          bank_record_a [WIDTH];
 
   always_comb begin
     for (int bank = 0; bank < WIDTH; bank++) begin
-      bank_rank_onehot[bank] = rank_onehot_t'(1) << bank_t'(bank_t'(bank) -
-                                                            tail_q.index[SLOT_W-1:0]);
-      bank_record_a[bank]    = '0;
+      bank_rank[bank]     = SLOT_COUNT_W'(bank_t'(bank_t'(bank) - tail_q.index[SLOT_W-1:0]));
+      bank_record_a[bank] = '0;
       for (int slot = 0; slot < WIDTH; slot++) begin
-        bank_slot_a[bank][slot] = slot_allocate_a[slot] &
-                                  |(slot_rank_onehot_a[slot] & bank_rank_onehot[bank]);
+        bank_slot_a[bank][slot] = slot_allocate_a[slot] & (slot_rank_a[slot] == bank_rank[bank]);
         bank_record_a[bank]     = bank_record_a[bank]
                                 | (slot_record_a[slot]
                                    & {$bits(branch_record_t){bank_slot_a[bank][slot]}});
