@@ -150,7 +150,8 @@ module ebr_event_collector
   // ==========================================================================
   // The squash by this cycle's R2 recovery is applied after the pick, to keep
   // the late R2 result off the table index path. It drops every event younger
-  // than the recovery's branch, so it never drops the oldest event alone.
+  // than the recovery's branch, so it never drops the oldest event alone, and
+  // the taken event checks its own ROB index against the recovery.
   logic [EVENT_SOURCES-1:0] class_accepted;
   logic [EVENT_SOURCES-1:0] limit_accepted;
   logic [EVENT_SOURCES-1:0] history_squashed;
@@ -258,7 +259,8 @@ module ebr_event_collector
       picked_e1 = picked_e1
                 | (source_fields[source] & {$bits(accepted_event_t){pick_onehot[source]}});
     end
-    picked_left        = |(pick_onehot & left_e1);
+    picked_left        = (|pick_onehot) & ~rob_flush
+                       & ~(recovery_decided_r2 & rob_older(resolve_recovery_r2.rob, picked_e1.rob));
     picked_false_alarm = |(pick_onehot & no_older_branch);
   end
 
