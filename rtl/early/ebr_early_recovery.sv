@@ -228,13 +228,12 @@ module ebr_early_recovery
 
   assign lookup_e1 = collector_early_event_e1.valid & ~(records_busy & write_waiting)
                    & ~rob_flush;
-  assign write_e1  = write_waiting & ~lookup_e1 & ~rob_flush;
 
   // Port controls with the event valid last
   // The event valid is formed late in the collector, behind this cycle's
-  // recovery. The table pins are therefore written out for each value of the
-  // valid and picked by it at the end, with the same result as lookup_e1 and
-  // write_e1 above.
+  // recovery. The write and the table pins are therefore written out for
+  // each value of the valid and picked by it at the end. The write goes when
+  // one waits and no lookup takes the port.
   logic event_valid_e1;
   logic event_write_e1;
   logic idle_write_e1;
@@ -246,6 +245,35 @@ module ebr_early_recovery
   assign idle_write_e1         = write_waiting & ~rob_flush;
   assign event_target_write_e1 = event_write_e1 & write_record.target_write;
   assign idle_target_write_e1  = idle_write_e1 & write_record.target_write;
+
+  assign write_e1 = event_valid_e1 ? event_write_e1 : idle_write_e1;
+
+  // ==========================================================================
+  // Valid bit updates
+  // ==========================================================================
+  // A table write sets its valid bit one cycle later, so the late write
+  // enable loads two flops instead of reaching every valid bit. The bits are
+  // read only in E2, and a lookup never shares its E1 cycle with a write, so
+  // every lookup still sees exactly the writes made before its E1.
+  logic            valid_update_q;
+  logic            valid_update_target_q;
+  distance_index_t valid_update_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_update_q        <= 1'b0;
+      valid_update_target_q <= 1'b0;
+    end else begin
+      valid_update_q        <= write_e1;
+      valid_update_target_q <= write_e1 & write_record.target_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_waiting) begin
+      valid_update_index_q <= write_record.index;
+    end
+  end
 
   // ==========================================================================
   // Distance table
@@ -276,8 +304,8 @@ module ebr_early_recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       distance_valid_q <= '0;
-    end else if (write_e1) begin
-      distance_valid_q[write_record.index] <= 1'b1;
+    end else if (valid_update_q) begin
+      distance_valid_q[valid_update_index_q] <= 1'b1;
     end
   end
 
@@ -290,7 +318,7 @@ module ebr_early_recovery
   logic                      target_ram_enable;
   target_index_t             target_ram_address;
 
-  assign target_write_e1    = write_e1 & write_record.target_write;
+  assign target_write_e1    = event_valid_e1 ? event_target_write_e1 : idle_target_write_e1;
   assign target_ram_enable  = event_valid_e1
       ? ~rob_flush & (~(records_busy & write_waiting) | write_record.target_write)
       : idle_target_write_e1;
@@ -314,8 +342,8 @@ module ebr_early_recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       target_valid_q <= '0;
-    end else if (target_write_e1) begin
-      target_valid_q[write_record.index[TARGET_INDEX_W-1:0]] <= 1'b1;
+    end else if (valid_update_target_q) begin
+      target_valid_q[valid_update_index_q[TARGET_INDEX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -345,9 +373,7 @@ module ebr_early_recovery
   // ==========================================================================
   // E2: valid bits
   // ==========================================================================
-  // The valid bits are read in E2 from the registered index. A lookup and a
-  // table write never share a cycle, so no write lands between the two stages
-  // and the bits read here are those of E1.
+  // The valid bits are read in E2 from the registered index
   logic distance_valid_e2;
   logic target_valid_e2;
 
@@ -482,8 +508,10 @@ module ebr_early_recovery
     end
   end
 
+  // The fields are loaded at every lookup, so the late eligible check drives
+  // the valid flop alone
   always_ff @(posedge clk_i) begin
-    if (eligible_e2) begin
+    if (lookup_valid_e2_q) begin
       candidate_q <= candidate_e2;
     end
   end
@@ -503,6 +531,8 @@ module ebr_early_recovery
   logic [EVENT_RECORDS-1:0] event_squashed;
   logic [EVENT_RECORDS-1:0] event_committed;
   logic [EVENT_RECORDS-1:0] marked_squashed;
+  logic [EVENT_RECORDS-1:0] marked_open;
+  logic [EVENT_RECORDS-1:0] write_done;
   logic [EVENT_RECORDS-1:0] marked_match;
   logic [EVENT_RECORDS-1:0] marked_correct;
   branch_kind_e             marked_kind   [EVENT_RECORDS];
@@ -526,6 +556,10 @@ module ebr_early_recovery
       event_committed[record] = rob_older(record_q[record].event_rob, walker_early_rob_head_q);
       marked_squashed[record] = recovery_r2
                               & tag_older(resolve_recovery_r2.tag, record_q[record].marked_tag);
+      marked_open[record]     = (record_state_q[record] == RECORD_MARKED)
+                              & ~marked_squashed[record] & ~rob_flush;
+      write_done[record]      = record_write_waiting[record] & write_onehot[record]
+                              & (event_valid_e1 ? event_write_e1 : idle_write_e1);
 
       marked_match[record]   = 1'b0;
       marked_correct[record] = 1'b0;
@@ -605,29 +639,35 @@ module ebr_early_recovery
           if (marked_squashed[record]) begin
             // A marked result at the same edge as its squash is ignored
             record_state_d[record] = RECORD_FREE;
-          end else if (marked_match[record]) begin
-            record_state_d[record]             = RECORD_WRITE;
-            record_load[record]                = 1'b1;
-            record_d[record].update            = record_q[record].lookup;
-            record_d[record].update.valid      = 1'b1;
-            record_d[record].update.confidence = marked_correct[record]
-                ? confidence_up(record_q[record].lookup.confidence)
-                : confidence_down(record_q[record].lookup.confidence);
-            record_d[record].target_write      = ~marked_correct[record]
-                                               & indirect_kind(marked_kind[record]);
-            record_d[record].target            = marked_target[record];
           end
         end
 
         RECORD_WRITE: begin
-          if (write_e1 && write_onehot[record]) begin
-            record_state_d[record] = RECORD_FREE;
-          end
+          // Freed by its table write, below
         end
       endcase
 
       if (rob_flush) begin
         record_state_d[record] = RECORD_FREE;
+      end
+    end
+
+    // Table writes and marked results come late, so they join last
+    for (int record = 0; record < EVENT_RECORDS; record++) begin
+      if (write_done[record]) begin
+        record_state_d[record] = RECORD_FREE;
+      end
+      if (marked_open[record] && marked_match[record]) begin
+        record_state_d[record]             = RECORD_WRITE;
+        record_load[record]                = 1'b1;
+        record_d[record].update            = record_q[record].lookup;
+        record_d[record].update.valid      = 1'b1;
+        record_d[record].update.confidence = marked_correct[record]
+            ? confidence_up(record_q[record].lookup.confidence)
+            : confidence_down(record_q[record].lookup.confidence);
+        record_d[record].target_write      = ~marked_correct[record]
+                                           & indirect_kind(marked_kind[record]);
+        record_d[record].target            = marked_target[record];
       end
     end
   end
