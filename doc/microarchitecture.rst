@@ -58,6 +58,16 @@ a+1    capture: speculative map (still before the group) with slots 0 to k of th
 The speculative map is updated one cycle late so that the capture still sees
 the mappings that later slots of the same group overwrite.
 
+Branch records are banked by the low tag bits, and a group writes at most one
+entry per bank. A slot's rank is the number of branches in the older slots of
+its group, counted for each slot on its own. Each bank takes the slot whose
+rank equals the bank's distance from the registered tail. The write window
+holds the next W free tags from the tail and is formed from the registered
+tail and free-tag count. Whenever the group
+allocates a branch, every entry of the window is written, and an entry that
+no slot reaches takes zeros. Such an entry is free and its record is never
+read. Live and state bits are set for the allocated entries only.
+
 2.2 Resolution and recovery
 ---------------------------
 
@@ -95,7 +105,22 @@ reads the rename log entry and the branch record of the target through their
 own read ports, and registers a candidate with its new path. In R2 the
 candidate is one more leaf of the oldest select in the arbiter, so an early
 recovery reuses the kill, redirect and restore of a normal one. Training
-writes wait in the event records until a cycle without a lookup.
+writes wait in the event records until a cycle without a lookup. A write sets
+its table valid bit in the next cycle. The valid bits are read in E2 and a
+lookup never shares its E1 cycle with a write, so every lookup sees exactly
+the writes made before its E1.
+
+2.5 Oldest unresolved branch
+----------------------------
+
+The queue finds the oldest live branch that is unresolved or marked with a
+priority search over the registered live bits, states and head. The search
+is split at the head index into an older and a younger half. The tag found
+and the ROB index from its record are registered, and the register is
+cleared in the cycle after a flush. The collector therefore sees the queue
+as it was at the start of the previous cycle, as section 8.2 of the
+Eindhoven-BRU interface specification states, and no result port, kill or
+allocation reaches the search.
 
 3. Storage
 ==========
