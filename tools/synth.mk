@@ -1,5 +1,5 @@
 # ==============================================================================
-# synth.mk : synthesis and timing of the large build
+# synth.mk : synthesis and timing of each build
 # ==============================================================================
 
 # ------------------------------------------------------------------------------
@@ -8,9 +8,14 @@
 SYNTH_TOP       ?= ebr_top
 SYNTH_BUILD     ?= large
 SYNTH_SDC       ?= syn/ebr_top.sdc
-SYNTH_DIR       ?= $(BUILD_DIR)/synth/$(SYNTH_TOP)
+SYNTH_DIR       ?= $(BUILD_DIR)/synth$(if $(filter-out large,$(SYNTH_BUILD)),/$(SYNTH_BUILD))/$(SYNTH_TOP)
 SYNTH_SCRIPT    := tools/synth.tcl
 SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
+
+# The small build keeps its tables in flops. The largest, the indirect-target
+# table of 256 x 64 bits, is over gatesyn's default memory limit of 4,096 bits.
+SYNTH_MEMORY_LIMIT_small := 16384
+SYNTH_MEMORY_LIMIT       ?= $(SYNTH_MEMORY_LIMIT_$(SYNTH_BUILD))
 
 # Every section that the script must leave behind
 SYNTH_UNITS_ebr_top    := ebr_boq ebr_checkpoint_store ebr_walker ebr_rename_log \
@@ -33,6 +38,7 @@ synth:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	set -o pipefail; \
+	SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
 	$(SYNTH_COMMAND) $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in $(SYNTH_REPORTS); do \

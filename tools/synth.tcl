@@ -45,6 +45,12 @@ read_liberty -dont_use $dont_use_cells $libraries
 # ------------------------------------------------------------------------------
 set_thread_count 8
 set_design_rules -same_polarity
+
+# Flop memories above the default limit, for a build that keeps its tables
+# in flops
+if {[info exists env(SYNTH_MEMORY_LIMIT)] && $env(SYNTH_MEMORY_LIMIT) ne ""} {
+  set_memory_limit $env(SYNTH_MEMORY_LIMIT)
+}
 set_reset_inputs rst_ni
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 
