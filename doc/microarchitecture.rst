@@ -58,6 +58,16 @@ a+1    capture: speculative map (still before the group) with slots 0 to k of th
 The speculative map is updated one cycle late so that the capture still sees
 the mappings that later slots of the same group overwrite.
 
+Branch records are banked by the low tag bits, and a group writes at most one
+entry per bank. A slot's rank is the number of branches in the older slots of
+its group, counted for each slot on its own. Each bank takes the slot whose
+rank equals the bank's distance from the registered tail. The write window
+holds the next W free tags from the tail and is formed from the registered
+tail and free-tag count. Whenever the group
+allocates a branch, every entry of the window is written, and an entry that
+no slot reaches takes zeros. Such an entry is free and its record is never
+read. Live and state bits are set for the allocated entries only.
+
 2.2 Resolution and recovery
 ---------------------------
 
@@ -169,7 +179,9 @@ own read ports, and registers a candidate with its new path. In R2 the
 candidate is the last leaf of the oldest select in the arbiter (section
 2.3), so an early recovery reuses the kill, redirect and restore of a normal
 one. Training writes wait in the event records until a cycle without a
-lookup.
+lookup. A write sets its table valid bit in the next cycle. The valid bits
+are read in E2 and a lookup never shares its E1 cycle with a write, so every
+lookup sees exactly the writes made before its E1.
 
 2.7 Statistics
 --------------
@@ -179,25 +191,21 @@ block, so every counter advances at the end of the cycle after the stage
 named in the interface specification (section 9). The table lists where
 each pulse is formed and where it is registered.
 
-====================================== ========================== ====================== ===============
-Pulse                                  Counter                    Formed in              Registered in
-====================================== ========================== ====================== ===============
-normal recovery acted on               ``MISPREDICTS``            R2, arbiter            arbiter
-early recovery acted on                ``EARLY``                  R2, arbiter            arbiter
-marked results on their new path       ``EARLY_CONFIRMED``        R1, arbiter            arbiter
-winner is a marked branch's mispredict ``EARLY_UNDONE``           R2, arbiter            arbiter
-restore loaded, with or without replay ``RESTORES``, ``WALKS``    restore engine         top
-false alarm, events dropped            ``FALSE_ALARMS``,          E1, event collector    top
-                                       ``EVENTS_DROPPED``
-no free record                         ``NO_RECORD``              E2, early recovery     top
-====================================== ========================== ====================== ===============
+====================================== ========================== ====================== ========
 
-A marked result counts as confirmed unless the winner of the same cycle
-squashes it. A live tag is squashed exactly when it is younger than the
-winner, so the arbiter compares each marked tag with the winner's tag
-instead of reading the squash mask. A marked branch is undone when
-the winning leaf is a port whose registered mispredict came from a marked
-branch.
+2.8 Oldest unresolved branch
+----------------------------
+
+The queue finds the oldest live branch that is unresolved or marked with a
+priority search over the registered live bits, states and head. The search
+is split at the head index into an older and a younger half. The tag found
+and the ROB index from its record are registered. When the search finds
+nothing, the first branch of the group accepted in the same cycle is
+registered instead, which needs only the group's slot bits and no search.
+The register is cleared in the cycle after a flush. The collector therefore
+sees the queue as it was at the start of the previous cycle, as section 8.2
+of the Eindhoven-BRU interface specification states, and no result port or
+kill reaches the search.
 
 3. Storage
 ==========

@@ -22,7 +22,11 @@ module ebr_boq
 
   // Resolution reads
   input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
+  // The queue reads no result valid. The port is kept for the top's
+  // connection.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic           [PORTS-1:0]        execute_boq_valid_r1,
+  /* verilator lint_on UNUSEDSIGNAL */
   output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
   output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
   input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,
@@ -51,14 +55,11 @@ module ebr_boq
   // so each bank takes at most one write per cycle and the slot mux sits in
   // front of the banks, not in front of every entry. WIDTH must be a power
   // of two that divides TAGS to keep the low bits across the wrap.
-  localparam int unsigned ROW_W = TAG_INDEX_W - SLOT_W;
-
   if ((WIDTH < 2) || ((WIDTH & (WIDTH - 1)) != 0) || ((TAGS % WIDTH) != 0)) begin : g_bank_check
     $error("ebr_boq: WIDTH must be a power of two that divides TAGS");
   end
 
   typedef logic [SLOT_W-1:0] bank_t;
-  typedef logic [ROW_W-1:0]  row_t;
 
   // ==========================================================================
   // Storage
@@ -81,25 +82,36 @@ module ebr_boq
   logic           [WIDTH-1:0]        slot_allocate_a;
   logic           [SLOT_COUNT_W-1:0] slot_rank_a [WIDTH];
   logic           [SLOT_COUNT_W-1:0] allocate_count_a;
-  bank_t                             slot_bank_a [WIDTH];
   branch_record_t [WIDTH-1:0]        slot_record_a;
 
   // Rank within the group
+  // Each slot counts the branches before it on its own, so no carry runs
+  // from slot to slot.
   always_comb begin
-    allocate_count_a = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
       slot_allocate_a[slot] = rename_boq_group_a.slot[slot].valid &
                               rename_boq_group_a.slot[slot].branch;
-      slot_rank_a[slot]     = allocate_count_a;
-      allocate_count_a      = allocate_count_a + SLOT_COUNT_W'(slot_allocate_a[slot]);
+    end
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      slot_rank_a[slot] = SLOT_COUNT_W'($countones(slot_allocate_a &
+                                                   ((WIDTH'(1) << slot) - WIDTH'(1))));
+    end
+    allocate_count_a = SLOT_COUNT_W'($countones(slot_allocate_a));
+  end
+
+  // Tags after the tail, from registered state only
+  tag_t [WIDTH-1:0] tail_step;
+
+  always_comb begin
+    for (int step = 0; step < WIDTH; step++) begin
+      tail_step[step] = tag_add(tail_q, TAG_COUNT_W'(step));
     end
   end
 
-  // Slot tags and banks
+  // Slot tags
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      boq_slot_tag_a[slot] = tag_add(tail_q, TAG_COUNT_W'(slot_rank_a[slot]));
-      slot_bank_a[slot]    = bank_t'(tail_q.index[SLOT_W-1:0] + bank_t'(slot_rank_a[slot]));
+      boq_slot_tag_a[slot] = tail_step[bank_t'(slot_rank_a[slot])];
     end
   end
 
@@ -122,32 +134,52 @@ module ebr_boq
   end
 
   // Bank write ports
-  logic           [WIDTH-1:0] bank_write_a;
-  row_t                       bank_row_a    [WIDTH];
-  branch_record_t             bank_record_a [WIDTH];
+  // Each bank takes the slot whose rank is the bank's distance from the
+  // tail, so the slot select compares the rank with a registered value.
+  logic [SLOT_COUNT_W-1:0] bank_rank     [WIDTH];
+  logic [WIDTH-1:0]        bank_slot_a   [WIDTH];
+  logic [WIDTH-1:0]        bank_write_a;
+  branch_record_t          bank_record_a [WIDTH];
 
   always_comb begin
     for (int bank = 0; bank < WIDTH; bank++) begin
-      bank_write_a[bank]  = 1'b0;
-      bank_row_a[bank]    = '0;
+      bank_rank[bank]     = SLOT_COUNT_W'(bank_t'(bank_t'(bank) - tail_q.index[SLOT_W-1:0]));
       bank_record_a[bank] = '0;
       for (int slot = 0; slot < WIDTH; slot++) begin
-        if (slot_allocate_a[slot] && (slot_bank_a[slot] == bank_t'(bank))) begin
-          bank_write_a[bank]  = 1'b1;
-          bank_row_a[bank]    = bank_row_a[bank] | boq_slot_tag_a[slot].index[TAG_INDEX_W-1:SLOT_W];
-          bank_record_a[bank] = bank_record_a[bank] | slot_record_a[slot];
-        end
+        bank_slot_a[bank][slot] = slot_allocate_a[slot] & (slot_rank_a[slot] == bank_rank[bank]);
+        bank_record_a[bank]     = bank_record_a[bank]
+                                | (slot_record_a[slot]
+                                   & {$bits(branch_record_t){bank_slot_a[bank][slot]}});
+      end
+      bank_write_a[bank] = |bank_slot_a[bank];
+    end
+  end
+
+  // Entries the group can reach
+  // These are the next WIDTH tags from the tail that are free, taken from
+  // registered state.
+  tag_mask_t entry_window;
+
+  always_comb begin
+    entry_window = '0;
+    for (int step = 0; step < WIDTH; step++) begin
+      if (TAG_COUNT_W'(step) < free_tags_q) begin
+        entry_window[tail_step[step].index] = 1'b1;
       end
     end
   end
 
   // Entry write enables
+  // Records of the whole window are written whenever the group allocates,
+  // which keeps the rank count off the record enables. An entry that no slot
+  // lands in is free and takes zeros, and no free record is read.
   tag_mask_t entry_allocate_a;
+  tag_mask_t entry_open_a;
 
   always_comb begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      entry_allocate_a[entry] = bank_write_a[bank_t'(entry)] &&
-                                (bank_row_a[bank_t'(entry)] == row_t'(entry >> SLOT_W));
+      entry_allocate_a[entry] = entry_window[entry] & bank_write_a[bank_t'(entry)];
+      entry_open_a[entry]     = entry_window[entry] & (|slot_allocate_a);
     end
   end
 
@@ -309,7 +341,7 @@ module ebr_boq
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      if (entry_allocate_a[entry]) begin
+      if (entry_open_a[entry]) begin
         record_q[entry] <= bank_record_a[bank_t'(entry)];
       end else if (entry_winner_r2[entry]) begin
         record_q[entry].current_taken  <= resolve_recovery_r2.taken;
@@ -347,61 +379,40 @@ module ebr_boq
   // ==========================================================================
   // Oldest unresolved branch
   // ==========================================================================
-  // The search runs on the state after this edge without the squash, which
-  // comes late from the oldest select. A squash can only remove the found
-  // branch when it is younger than the winner, and then every older branch
-  // is resolved, so the winner alone corrects the result.
-  // Raw result tags stand in for the kept ones and commits are left out,
-  // which keeps the queue reads off this path: a dropped result or a
-  // committed branch never names a pending entry. The group's branches are
-  // younger than every live one, so they are looked at only when no live
-  // branch is pending, and then the first of them sits at the tail.
-  tag_mask_t        pending_next;
-  tag_mask_t        upper_pending;
-  tag_mask_t        lower_pending;
-  tag_mask_t        upper_first;
-  tag_mask_t        lower_first;
-  tag_mask_t        oldest_onehot;
-  logic             upper_found;
+  // The search reads the registered queue state only and its result is
+  // registered, so the collector sees the state at the start of the previous
+  // cycle. This keeps the result ports and the late kill off the search.
+  tag_mask_t              pending;
+  tag_mask_t              upper_pending;
+  tag_mask_t              lower_pending;
+  tag_mask_t              oldest_onehot;
+  logic                   upper_found;
   logic [TAG_INDEX_W-1:0] oldest_index;
-  rob_t             oldest_rob;
-  branch_position_t oldest_next;
-  logic             oldest_squashed;
-  logic             group_branch_found;
-  rob_t             group_branch_rob;
+  rob_t                   oldest_rob;
 
-  // Every tag index is checked against the results, valid or not, so the
-  // valid bits join last.
+  // Entries from the head index up are older than those below it
   always_comb begin
     for (int entry = 0; entry < TAGS; entry++) begin
-      logic resolving;
-      resolving = 1'b0;
-      for (int port = 0; port < PORTS; port++) begin
-        resolving |= execute_boq_valid_r1[port]
-                   & (resolve_boq_tag_r1[port].index == TAG_INDEX_W'(entry));
-      end
-      pending_next[entry] = live_q[entry] & (state_q[entry] != STATE_RESOLVED) & ~resolving;
-      upper_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) >= head_q.index);
-      lower_pending[entry] = pending_next[entry] & (TAG_INDEX_W'(entry) < head_q.index);
+      pending[entry]       = live_q[entry] & (state_q[entry] != STATE_RESOLVED);
+      upper_pending[entry] = pending[entry] & (TAG_INDEX_W'(entry) >= head_q.index);
+      lower_pending[entry] = pending[entry] & (TAG_INDEX_W'(entry) < head_q.index);
     end
   end
 
-  // Lowest set bit of each half, by groups of eight, so no carry chain
-  // runs along the 128 entries
+  // Lowest set bit, by groups of eight, so no carry chain runs along the
+  // entries
   function automatic tag_mask_t lowest_set(input tag_mask_t bits);
     localparam int unsigned GROUP  = 8;
     localparam int unsigned GROUPS = (TAGS + GROUP - 1) / GROUP;
-    logic [GROUPS-1:0] group_any;
-    logic              group_before;
-    logic              bit_before;
-    tag_mask_t         first;
+    logic [GROUPS*GROUP-1:0] padded;
+    logic [GROUPS-1:0]       group_any;
+    logic                    group_before;
+    logic                    bit_before;
+    tag_mask_t               first;
+    padded           = '0;
+    padded[TAGS-1:0] = bits;
     for (int group = 0; group < GROUPS; group++) begin
-      group_any[group] = 1'b0;
-      for (int offset = 0; offset < GROUP; offset++) begin
-        if (group * GROUP + offset < TAGS) begin
-          group_any[group] |= bits[group*GROUP+offset];
-        end
-      end
+      group_any[group] = |padded[group*GROUP+:GROUP];
     end
     for (int group = 0; group < GROUPS; group++) begin
       group_before = 1'b0;
@@ -419,10 +430,8 @@ module ebr_boq
     return first;
   endfunction
 
-  assign upper_first   = lowest_set(upper_pending);
-  assign lower_first   = lowest_set(lower_pending);
   assign upper_found   = |upper_pending;
-  assign oldest_onehot = upper_found ? upper_first : lower_first;
+  assign oldest_onehot = upper_found ? lowest_set(upper_pending) : lowest_set(lower_pending);
 
   always_comb begin
     oldest_index = '0;
@@ -435,69 +444,15 @@ module ebr_boq
     end
   end
 
-  always_comb begin
-    group_branch_found = 1'b0;
-    group_branch_rob   = '0;
-    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
-      if (slot_allocate_a[slot]) begin
-        group_branch_found = 1'b1;
-        group_branch_rob   = rename_boq_group_a.slot[slot].rob;
-      end
-    end
-  end
-
-  always_comb begin
-    if (|pending_next) begin
-      oldest_next.valid     = 1'b1;
-      oldest_next.tag.index = oldest_index;
-      oldest_next.tag.wrap  = upper_found ? head_q.wrap : ~head_q.wrap;
-      oldest_next.rob       = oldest_rob;
-    end else begin
-      oldest_next.valid = group_branch_found;
-      oldest_next.tag   = tail_q;
-      oldest_next.rob   = group_branch_rob;
-    end
-  end
-
-  // Squash of the found branch
-  // The winner is compared with every pending entry instead of with the
-  // found one, so the late winner tag skips the search and the encoder. Within
-  // one half all entries share a wrap bit, so the found branch is younger
-  // than the winner exactly when every pending entry of its half lies past
-  // the winner's index (same wrap) or any of them lies before it (other wrap).
-  tag_mask_t winner_below;
-  tag_mask_t winner_above;
-  logic      upper_squashed;
-  logic      lower_squashed;
-  logic      pending_squashed;
-
-  always_comb begin
-    for (int entry = 0; entry < TAGS; entry++) begin
-      winner_below[entry] = resolve_recovery_r2.tag.index < TAG_INDEX_W'(entry);
-      winner_above[entry] = resolve_recovery_r2.tag.index > TAG_INDEX_W'(entry);
-    end
-  end
-
-  assign upper_squashed = (resolve_recovery_r2.tag.wrap == head_q.wrap)
-                        ? ~|(upper_pending & ~winner_below)
-                        : |(upper_pending & winner_above);
-  assign lower_squashed = (resolve_recovery_r2.tag.wrap != head_q.wrap)
-                        ? ~|(lower_pending & ~winner_below)
-                        : |(lower_pending & winner_above);
-
-  assign pending_squashed = upper_found ? upper_squashed : lower_squashed;
-
-  assign oldest_squashed = resolve_recovery_r2.valid
-                         & ((|pending_next) ? pending_squashed
-                                            : tag_older(resolve_recovery_r2.tag, tail_q));
-
+  // Nothing is seen in the cycle after a flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boq_oldest_unresolved_q <= '0;
     end else begin
-      boq_oldest_unresolved_q.valid <= oldest_next.valid & ~oldest_squashed & ~rob_flush;
-      boq_oldest_unresolved_q.tag   <= oldest_next.tag;
-      boq_oldest_unresolved_q.rob   <= oldest_next.rob;
+      boq_oldest_unresolved_q.valid     <= (|pending) & ~rob_flush;
+      boq_oldest_unresolved_q.tag.index <= oldest_index;
+      boq_oldest_unresolved_q.tag.wrap  <= upper_found ? head_q.wrap : ~head_q.wrap;
+      boq_oldest_unresolved_q.rob       <= oldest_rob;
     end
   end
 
