@@ -301,7 +301,8 @@ module ebr_boq_checker
   // ==========================================================================
   // Oldest unresolved branch
   // ==========================================================================
-  // Walked from the head over the shadow state, and compared one cycle later
+  // Walked from the head over the shadow state, or the first branch of the
+  // group when nothing is pending, and compared one cycle later
   branch_position_t oldest_model;
 
   always_comb begin
@@ -316,6 +317,17 @@ module ebr_boq_checker
         oldest_model.rob   = shadow_record[walk.index].rob;
       end
       walk = step_tag(walk, 1);
+    end
+
+    // With nothing pending, the first branch of the group taken this cycle
+    if (!oldest_model.valid) begin
+      for (int slot = WIDTH - 1; slot >= 0; slot--) begin
+        if (rename_boq_group_a.slot[slot].valid && rename_boq_group_a.slot[slot].branch) begin
+          oldest_model.valid = 1'b1;
+          oldest_model.tag   = boq_tail_q;
+          oldest_model.rob   = rename_boq_group_a.slot[slot].rob;
+        end
+      end
     end
   end
 

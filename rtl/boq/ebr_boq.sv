@@ -444,15 +444,35 @@ module ebr_boq
     end
   end
 
+  // First branch of the group
+  // With nothing pending, the group's first branch is the oldest one. It
+  // takes the tail tag, so only its ROB index is selected from the slots.
+  logic group_found_a;
+  rob_t group_rob_a;
+
+  always_comb begin
+    group_found_a = |slot_allocate_a;
+    group_rob_a   = '0;
+    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
+      if (slot_allocate_a[slot]) begin
+        group_rob_a = rename_boq_group_a.slot[slot].rob;
+      end
+    end
+  end
+
   // Nothing is seen in the cycle after a flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boq_oldest_unresolved_q <= '0;
-    end else begin
-      boq_oldest_unresolved_q.valid     <= (|pending) & ~rob_flush;
+    end else if (|pending) begin
+      boq_oldest_unresolved_q.valid     <= ~rob_flush;
       boq_oldest_unresolved_q.tag.index <= oldest_index;
       boq_oldest_unresolved_q.tag.wrap  <= upper_found ? head_q.wrap : ~head_q.wrap;
       boq_oldest_unresolved_q.rob       <= oldest_rob;
+    end else begin
+      boq_oldest_unresolved_q.valid <= group_found_a & ~rob_flush;
+      boq_oldest_unresolved_q.tag   <= tail_q;
+      boq_oldest_unresolved_q.rob   <= group_rob_a;
     end
   end
 
