@@ -78,11 +78,18 @@ module ebr_frontend_repair_checker
     resolve_recovery_r2.valid |-> $onehot(resolve_winner_onehot_r2)
   ) else $error("winner leaves %b", $sampled(resolve_winner_onehot_r2));
 
+  // The expected fall-through is registered here instead of taken with
+  // $past, which Verilator evaluated wrongly on this generate-local net.
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     pc_t leaf_next_pc;
+    pc_t leaf_next_pc_q;
 
     assign leaf_next_pc = resolve_frontend_pc_r2[leaf]
                         + (resolve_frontend_compressed_r2[leaf] ? 64'd2 : 64'd4);
+
+    always_ff @(posedge clk_i) begin
+      leaf_next_pc_q <= leaf_next_pc;
+    end
 
     a_leaf_record : assert property (
       @(posedge clk_i) disable iff (!rst_ni)
@@ -95,9 +102,9 @@ module ebr_frontend_repair_checker
     a_leaf_redirect : assert property (
       @(posedge clk_i) disable iff (!rst_ni)
       resolve_recovery_r2.valid && resolve_winner_onehot_r2[leaf] && !resolve_recovery_r2.taken
-      |=> frontend_redirect_q.pc == $past(leaf_next_pc)
+      |=> frontend_redirect_q.pc == leaf_next_pc_q
     ) else $error("leaf %0d redirect pc %h, expected %h", leaf,
-                  $sampled(frontend_redirect_q.pc), $past(leaf_next_pc));
+                  $sampled(frontend_redirect_q.pc), $sampled(leaf_next_pc_q));
   end
 
 endmodule : ebr_frontend_repair_checker
