@@ -46,7 +46,10 @@ set_load $output_load [all_outputs]
 # Reset
 # ------------------------------------------------------------------------------
 # rst_ni is asynchronous and reaches only the clear pins of the reset
-# synchronizer, so it gets no port delay and no timed path.
+# synchronizer, so its path is cut. It still gets port delays like the data
+# inputs, so that every port carries a minimum and a maximum delay.
+set_input_delay  -clock clk_i -max $input_delay_max [get_ports rst_ni]
+set_input_delay  -clock clk_i -min $input_delay_min [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset drives the clear pin of every flop, and that net has
