@@ -1,0 +1,56 @@
+# ==============================================================================
+# signoff_report.tcl : slack per corner, routing and size of the layout
+# ==============================================================================
+
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# ------------------------------------------------------------------------------
+# Slack per corner
+# ------------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  puts $report [format "%-10s %-6s %12.2f" setup $corner [worst_slack -max -corner $corner]]
+  puts $report [format "%-10s %-6s %12.2f" hold  $corner [worst_slack -min -corner $corner]]
+}
+
+# ------------------------------------------------------------------------------
+# Unrouted nets
+# ------------------------------------------------------------------------------
+# A signal net with two or more pins and no wire counts as unrouted.
+set block    [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report [format "%-10s %-6s %12d" unrouted all $unrouted]
+
+# ------------------------------------------------------------------------------
+# Size
+# ------------------------------------------------------------------------------
+# Fill, tap and end cells are left out of the cell count.
+set cells  0
+set macros 0
+set area   0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] eq "CORE"} {
+    incr cells
+  } else {
+    continue
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+}
+set database_units [$block getDbUnitsPerMicron]
+set area [expr {$area / double($database_units * $database_units)}]
+puts $report [format "%-10s %-6s %12d" cells  all $cells]
+puts $report [format "%-10s %-6s %12d" macros all $macros]
+puts $report [format "%-10s %-6s %12.1f" area   all $area]
+
+close $report
