@@ -37,7 +37,7 @@ def count_violations(path, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--corners", nargs="+", required=True)
+    parser.add_argument("--corner", action="append", required=True)
     parser.add_argument("signoff", type=Path)
     parser.add_argument("drc", type=Path)
     options = parser.parse_args()
@@ -55,7 +55,7 @@ def main():
 
     # Every figure must be present, then within its limit
     limits = [("unrouted", "all", "==", 0), ("cells", "all", ">", 0), ("area", "all", ">", 0)]
-    for corner in options.corners:
+    for corner in options.corner:
         limits += [("setup", corner, ">=", 0), ("hold", corner, ">=", 0)]
     for name, scope, relation, limit in limits:
         if (name, scope) not in figures:
