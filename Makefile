@@ -38,6 +38,7 @@ TESTBENCH   := -f dv/tb.f
 include tools/flow.mk
 include formal/formal.mk
 include tools/synth.mk
+include tools/pnr.mk
 include sw/regs.mk
 -include dv/fetch/programs.mk
 include dv/coverage/coverage.mk
@@ -76,6 +77,8 @@ help:
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make mutants  mutant rows whose unit tests run in CI"
 	@echo "make synth    synthesis and timing of the large build"
+	@echo "make pnr      layout at both corners, equivalence and gate-level runs"
+	@echo "make gate     gate-level test and reset run of the large build"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "make formal   proofs on the formal build and their simulation run"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
