@@ -32,7 +32,8 @@ puts $report [format "%-10s %-6s %12d" unrouted all $unrouted]
 # ------------------------------------------------------------------------------
 # Size
 # ------------------------------------------------------------------------------
-# Fill, tap and end cells are left out of the cell count.
+# Logic cells and tie cells count. Fill, decap, tap, end and antenna cells
+# are left out.
 set cells  0
 set macros 0
 set area   0.0
@@ -40,7 +41,7 @@ foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
-  } elseif {[$master getType] eq "CORE"} {
+  } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
     incr cells
   } else {
     continue
