@@ -125,9 +125,10 @@ pnr-equiv: pnr-layout
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(PNR_EQUIV_BUDGET)"; \
 	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'equiv.json'"; \
 	} > $(PNR_DIR)/equiv/job.yaml
-	{ cat $(PNR_DIR)/equiv/job.yaml; echo "control_rule: off"; } \
-	  > $(PNR_DIR)/equiv/job_no_control_rule.yaml
+	{ sed -e 's/equiv.json/equiv_no_control_rule.json/' $(PNR_DIR)/equiv/job.yaml; \
+	  echo "control_rule: off"; } > $(PNR_DIR)/equiv/job_no_control_rule.yaml
 	cd $$(realpath $(PNR_DIR)/equiv) && set -o pipefail; \
 	  eqcheck --config job.yaml 2>&1 | tee equiv.log; full=$$?; \
 	  eqcheck --config job_no_control_rule.yaml 2>&1 | tee equiv_no_control_rule.log; \
