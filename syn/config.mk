@@ -43,6 +43,8 @@ export PLACE_DENSITY     = 0.55
 # ------------------------------------------------------------------------------
 # Timing repair
 # ------------------------------------------------------------------------------
+# Hold is repaired with 10 ps in hand, so that detours of the router do not
+# open it again at the fast corner.
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 10
 

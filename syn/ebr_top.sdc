@@ -54,6 +54,7 @@ set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset drives the clear pin of every flop, and that net has
 # no buffer tree until placement. Recovery and removal checks on clear pins are
-# therefore cut here and data pins alone are timed. The layout scripts must
-# remove this exception (unset_path_exceptions) once the reset tree is built.
+# therefore cut here and data pins alone are timed. reset_timing.tcl removes
+# this exception before clock tree synthesis, once placement has built the
+# reset tree.
 set_false_path -to [all_registers -async_pins]
