@@ -46,11 +46,15 @@ set_load $output_load [all_outputs]
 # Reset
 # ------------------------------------------------------------------------------
 # rst_ni is asynchronous and reaches only the clear pins of the reset
-# synchronizer, so it gets no port delay and no timed path.
+# synchronizer, so its path is cut. It still gets port delays like the data
+# inputs, so that every port carries a minimum and a maximum delay.
+set_input_delay  -clock clk_i -max $input_delay_max [get_ports rst_ni]
+set_input_delay  -clock clk_i -min $input_delay_min [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset drives the clear pin of every flop, and that net has
 # no buffer tree until placement. Recovery and removal checks on clear pins are
-# therefore cut here and data pins alone are timed. The layout scripts must
-# remove this exception (unset_path_exceptions) once the reset tree is built.
+# therefore cut here and data pins alone are timed. reset_timing.tcl removes
+# this exception before clock tree synthesis, once placement has built the
+# reset tree.
 set_false_path -to [all_registers -async_pins]
