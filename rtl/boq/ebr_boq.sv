@@ -22,11 +22,6 @@ module ebr_boq
 
   // Resolution reads
   input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
-  // The queue reads no result valid. The port is kept for the top's
-  // connection.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic           [PORTS-1:0]        execute_boq_valid_r1,
-  /* verilator lint_on UNUSEDSIGNAL */
   output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
   output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
   input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,

@@ -83,7 +83,6 @@ module ebr_top
   logic                           walker_block_q;
 
   redirect_t                      frontend_redirect_q;
-  logic           [PORTS-1:0]     execute_valid_r1;
 
   collector_config_t              csr_config_q;
   branch_position_t               boq_oldest_unresolved_q;
@@ -124,12 +123,6 @@ module ebr_top
 
   assign rob_flush = rob_ebr_commit_i.flush;
 
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      execute_valid_r1[port] = execute_ebr_result_i[port].valid;
-    end
-  end
-
   // ==========================================================================
   // Branch order queue
   // ==========================================================================
@@ -144,7 +137,6 @@ module ebr_top
     .boq_head_q                 (boq_head_q),
     .boq_live_q                 (boq_live_q),
     .resolve_boq_tag_r1         (resolve_boq_tag_r1),
-    .execute_boq_valid_r1       (execute_valid_r1),
     .boq_resolve_record_r1      (boq_resolve_record_r1),
     .boq_resolve_state_r1       (boq_resolve_state_r1),
     .resolve_boq_resolved_r1    (resolve_boq_resolved_r1),
