@@ -12,7 +12,7 @@ module ebr_early_recovery_checker
   input collector_config_t                    csr_early_config_q,
   input accepted_event_t                      collector_early_event_e1,
   input early_candidate_t                     early_resolve_candidate_q,
-  input logic                                 early_csr_no_record_e2,
+  input logic                                 early_csr_no_record_q,
 
   // Internal state
   input logic                                 lookup_e1,
@@ -88,7 +88,7 @@ module ebr_early_recovery_checker
 
   a_candidate_known : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown(early_resolve_candidate_q.valid) && !$isunknown(early_csr_no_record_e2)
+    !$isunknown(early_resolve_candidate_q.valid) && !$isunknown(early_csr_no_record_q)
   );
 
   // ==========================================================================
@@ -159,7 +159,13 @@ module ebr_early_recovery_checker
 
   a_flush_no_write : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    rob_flush |-> !write_e1 && !lookup_e1 && !early_csr_no_record_e2
+    rob_flush |-> !write_e1 && !lookup_e1
+  );
+
+  // The no-record pulse leaves the unit registered
+  a_flush_no_count : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rob_flush |=> !early_csr_no_record_q
   );
 
   a_reset_clears : assert property (
@@ -194,7 +200,7 @@ bind ebr_early_recovery ebr_early_recovery_checker u_early_recovery_checker (
   .csr_early_config_q        (csr_early_config_q),
   .collector_early_event_e1  (collector_early_event_e1),
   .early_resolve_candidate_q (early_resolve_candidate_q),
-  .early_csr_no_record_e2    (early_csr_no_record_e2),
+  .early_csr_no_record_q     (early_csr_no_record_q),
   .lookup_e1                 (lookup_e1),
   .write_e1                  (write_e1),
   .target_write_e1           (target_write_e1),

@@ -15,8 +15,8 @@ module ebr_event_collector_checker
   input branch_record_t               boq_resolve_record_r2,
   input logic                         rob_flush,
   input accepted_event_t              collector_early_event_e1,
-  input logic                         collector_csr_false_alarm_e1,
-  input logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_e1
+  input logic                         collector_csr_false_alarm_q,
+  input logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_q
 );
 
   // ==========================================================================
@@ -223,30 +223,52 @@ module ebr_event_collector_checker
   // ==========================================================================
   // Statistics
   // ==========================================================================
+  // The pulses leave the unit registered and are compared with the expected
+  // values of the previous cycle
+  logic                     model_false_alarm_q;
+  logic [EVENT_COUNT_W-1:0] model_dropped_q;
+  logic                     event_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_false_alarm_q <= 1'b0;
+      model_dropped_q     <= '0;
+      event_taken_q       <= 1'b0;
+    end else begin
+      model_false_alarm_q <= model_false_alarm;
+      model_dropped_q     <= model_dropped;
+      event_taken_q       <= collector_early_event_e1.valid;
+    end
+  end
+
   a_false_alarm : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    collector_csr_false_alarm_e1 == model_false_alarm
-  ) else $error("false alarm %b, expected %b", $sampled(collector_csr_false_alarm_e1),
-                $sampled(model_false_alarm));
+    collector_csr_false_alarm_q == model_false_alarm_q
+  ) else $error("false alarm %b, expected %b", $sampled(collector_csr_false_alarm_q),
+                $sampled(model_false_alarm_q));
 
   a_false_alarm_not_taken : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !(collector_csr_false_alarm_e1 && collector_early_event_e1.valid)
+    !(collector_csr_false_alarm_q && event_taken_q)
   );
 
   a_dropped : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    collector_csr_dropped_e1 == model_dropped
-  ) else $error("dropped %0d, expected %0d", $sampled(collector_csr_dropped_e1),
-                $sampled(model_dropped));
+    collector_csr_dropped_q == model_dropped_q
+  ) else $error("dropped %0d, expected %0d", $sampled(collector_csr_dropped_q),
+                $sampled(model_dropped_q));
 
   // ==========================================================================
   // Flush
   // ==========================================================================
   a_flush_quiet : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    rob_flush |-> !collector_early_event_e1.valid && !collector_csr_false_alarm_e1
-               && collector_csr_dropped_e1 == '0
+    rob_flush |-> !collector_early_event_e1.valid
+  );
+
+  a_flush_quiet_statistics : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rob_flush |=> !collector_csr_false_alarm_q && collector_csr_dropped_q == '0
   );
 
   // ==========================================================================
@@ -259,12 +281,12 @@ module ebr_event_collector_checker
 
   c_several_dropped : cover property (
     @(posedge clk_i) disable iff (!rst_ni)
-    collector_csr_dropped_e1 >= EVENT_COUNT_W'(2)
+    collector_csr_dropped_q >= EVENT_COUNT_W'(2)
   );
 
   c_false_alarm : cover property (
     @(posedge clk_i) disable iff (!rst_ni)
-    collector_csr_false_alarm_e1
+    collector_csr_false_alarm_q
   );
 
 endmodule : ebr_event_collector_checker
@@ -279,6 +301,6 @@ bind ebr_event_collector ebr_event_collector_checker u_event_collector_checker (
   .boq_resolve_record_r2       (boq_resolve_record_r2),
   .rob_flush                   (rob_flush),
   .collector_early_event_e1    (collector_early_event_e1),
-  .collector_csr_false_alarm_e1(collector_csr_false_alarm_e1),
-  .collector_csr_dropped_e1    (collector_csr_dropped_e1)
+  .collector_csr_false_alarm_q (collector_csr_false_alarm_q),
+  .collector_csr_dropped_q     (collector_csr_dropped_q)
 );

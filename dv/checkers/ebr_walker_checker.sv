@@ -13,7 +13,9 @@ module ebr_walker_checker
   input  logic                      walker_base_k,
   input  logic [ROB_INDEX_W:0]      walker_length_k,
   input  logic                      walker_restore_valid_q,
-  input  logic                      walker_block_q
+  input  logic                      walker_block_q,
+  input  logic                      walker_csr_restore_q,
+  input  logic                      walker_csr_walk_q
 );
 
   // ==========================================================================
@@ -109,6 +111,25 @@ module ebr_walker_checker
     walker_restore_valid_q && !flush |=> !walker_restore_valid_q
   ) else $error("walker: restore held for two cycles");
 
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  // The registered pulses line up with the restore pulse of a recovery. A
+  // restore two cycles after the start replayed no entry.
+  a_recovery_restore_counted : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    tracking_q && walker_restore_valid_q
+    |-> (walker_csr_restore_q != walker_csr_walk_q)
+        && (walker_csr_restore_q == (since_start_q == COUNT_W'(2)))
+  ) else $error("walker: restore counted as checkpoint %b walk %b at start + %0d",
+                $sampled(walker_csr_restore_q), $sampled(walker_csr_walk_q),
+                $sampled(since_start_q));
+
+  a_count_only_with_restore : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    walker_csr_restore_q || walker_csr_walk_q |-> tracking_q && walker_restore_valid_q
+  ) else $error("walker: restore statistics pulse without a recovery restore");
+
 endmodule : ebr_walker_checker
 
 bind ebr_walker ebr_walker_checker u_walker_checker (
@@ -119,5 +140,7 @@ bind ebr_walker ebr_walker_checker u_walker_checker (
   .walker_base_k          (state_q == WALK_BASE),
   .walker_length_k        (base_length_k),
   .walker_restore_valid_q (walker_restore_q.valid),
-  .walker_block_q         (walker_block_q)
+  .walker_block_q         (walker_block_q),
+  .walker_csr_restore_q   (walker_csr_restore_q),
+  .walker_csr_walk_q      (walker_csr_walk_q)
 );

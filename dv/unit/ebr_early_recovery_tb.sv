@@ -48,7 +48,7 @@ module ebr_early_recovery_tb;
   marked_resolution_t [PORTS-1:0] marked_r1;
   logic                           flush;
   early_candidate_t               candidate;
-  logic                           no_record_e2;
+  logic                           no_record_q;
 
   ebr_early_recovery dut (
     .clk_i                     (clk),
@@ -67,7 +67,7 @@ module ebr_early_recovery_tb;
     .resolve_early_marked_r1   (marked_r1),
     .rob_flush                 (flush),
     .early_resolve_candidate_q (candidate),
-    .early_csr_no_record_e2    (no_record_e2)
+    .early_csr_no_record_q     (no_record_q)
   );
 
   initial clk = 1'b0;
@@ -197,6 +197,7 @@ module ebr_early_recovery_tb;
   pc_t           event_pc;
   int            event_history;
   bit            model_no_record;
+  bit            model_no_record_q;
   int            model_target_seq;
   bit            model_target_check;
 
@@ -320,6 +321,7 @@ module ebr_early_recovery_tb;
     end
     e2_valid              = 1'b0;
     model_candidate_valid = 1'b0;
+    model_no_record_q     = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1082,7 +1084,7 @@ module ebr_early_recovery_tb;
       recovery_r2.valid = 1'($urandom);
       flush             = 1'($urandom);
       @(negedge clk);
-      if (candidate.valid !== 1'b0 || no_record_e2 !== 1'b0) begin
+      if (candidate.valid !== 1'b0 || no_record_q !== 1'b0) begin
         $error("cycle %0d: candidate or count active in reset", cycle);
         errors++;
       end
@@ -1148,12 +1150,15 @@ module ebr_early_recovery_tb;
       drive_inputs();
       answer_e2();
 
+      // The no-record output is registered and shows the pulse of the
+      // previous cycle
       model_step();
-      if (no_record_e2 !== model_no_record) begin
-        $error("cycle %0d: no-record pulse %b, expected %b", cycle, no_record_e2,
-               model_no_record);
+      if (no_record_q !== model_no_record_q) begin
+        $error("cycle %0d: no-record pulse %b, expected %b", cycle, no_record_q,
+               model_no_record_q);
         errors++;
       end
+      model_no_record_q = model_no_record;
       if (model_target_check && walker_rob_e2 !== to_rob(model_target_seq)) begin
         $error("cycle %0d: log read at %0h, expected %0h", cycle, walker_rob_e2,
                to_rob(model_target_seq));

@@ -44,8 +44,8 @@ module ebr_event_collector_tb;
     .boq_resolve_record_r2       (record),
     .rob_flush                   (flush),
     .collector_early_event_e1    (taken_event),
-    .collector_csr_false_alarm_e1(false_alarm),
-    .collector_csr_dropped_e1    (dropped)
+    .collector_csr_false_alarm_q (false_alarm),
+    .collector_csr_dropped_q     (dropped)
   );
 
   initial clk = 1'b0;
@@ -99,6 +99,8 @@ module ebr_event_collector_tb;
   bit     expect_valid;
   bit     expect_false_alarm;
   int     expect_dropped;
+  bit     previous_false_alarm;
+  int     previous_dropped;
   int     expect_source;
   bit     expect_raise;
 
@@ -488,18 +490,18 @@ module ebr_event_collector_tb;
         count_nested_taken++;
       end
     end
-    if (false_alarm !== expect_false_alarm) begin
-      $error("cycle %0d: false alarm %b, expected %b", cycle, false_alarm, expect_false_alarm);
+    if (false_alarm !== previous_false_alarm) begin
+      $error("cycle %0d: false alarm %b, expected %b", cycle, false_alarm, previous_false_alarm);
       errors++;
     end
-    if (expect_false_alarm) begin
+    if (previous_false_alarm) begin
       count_false_alarm++;
     end
-    if (int'(dropped) != expect_dropped || $isunknown(dropped)) begin
-      $error("cycle %0d: dropped %0d, expected %0d", cycle, dropped, expect_dropped);
+    if (int'(dropped) != previous_dropped || $isunknown(dropped)) begin
+      $error("cycle %0d: dropped %0d, expected %0d", cycle, dropped, previous_dropped);
       errors++;
     end
-    if (expect_dropped >= 2) begin
+    if (previous_dropped >= 2) begin
       count_dropped_many++;
     end
   endtask
@@ -605,6 +607,11 @@ module ebr_event_collector_tb;
       if (!in_reset) begin
         check_outputs();
       end
+
+      // The statistics outputs are registered, so this cycle's expected
+      // values are compared in the next one. Reset leaves them at zero.
+      previous_false_alarm = !in_reset && expect_false_alarm;
+      previous_dropped     = in_reset ? 0 : expect_dropped;
       @(posedge clk);
       model_step();
       @(negedge clk);

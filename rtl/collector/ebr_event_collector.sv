@@ -23,8 +23,8 @@ module ebr_event_collector
 
   // Taken event and statistics
   output accepted_event_t              collector_early_event_e1,
-  output logic                         collector_csr_false_alarm_e1,
-  output logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_e1
+  output logic                         collector_csr_false_alarm_q,
+  output logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_q
 );
 
   // ==========================================================================
@@ -242,6 +242,7 @@ module ebr_event_collector
   accepted_event_t                     picked_e1;
   logic                                picked_left;
   logic                                picked_false_alarm;
+  logic                                false_alarm_e1;
 
   always_comb begin
     for (int source = 0; source < EVENT_SOURCES; source++) begin
@@ -269,19 +270,33 @@ module ebr_event_collector
     collector_early_event_e1.valid = picked_left & ~picked_false_alarm;
   end
 
-  assign collector_csr_false_alarm_e1 = picked_left & picked_false_alarm;
+  assign false_alarm_e1 = picked_left & picked_false_alarm;
 
   // ==========================================================================
   // Dropped count
   // ==========================================================================
   logic [EVENT_COUNT_W-1:0] left_count;
+  logic [EVENT_COUNT_W-1:0] dropped_e1;
 
   always_comb begin
     left_count = '0;
     for (int source = 0; source < EVENT_SOURCES; source++) begin
       left_count = left_count + EVENT_COUNT_W'(left_e1[source]);
     end
-    collector_csr_dropped_e1 = (left_count == '0) ? '0 : left_count - EVENT_COUNT_W'(1);
+    dropped_e1 = (left_count == '0) ? '0 : left_count - EVENT_COUNT_W'(1);
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collector_csr_false_alarm_q <= 1'b0;
+      collector_csr_dropped_q     <= '0;
+    end else begin
+      collector_csr_false_alarm_q <= false_alarm_e1;
+      collector_csr_dropped_q     <= dropped_e1;
+    end
   end
 
 endmodule : ebr_event_collector

@@ -32,7 +32,7 @@ module ebr_early_recovery
   output early_candidate_t                       early_resolve_candidate_q,
 
   // Statistics
-  output logic                                   early_csr_no_record_e2
+  output logic                                   early_csr_no_record_q
 );
 
   // ==========================================================================
@@ -467,6 +467,7 @@ module ebr_early_recovery
   logic [EVENT_RECORDS-1:0] allocate_onehot_e2;
   logic [RECORD_W-1:0]      allocate_record_e2;
   logic                     allocate_e2;
+  logic                     no_record_e2;
 
   always_comb begin
     allocate_onehot_e2 = '0;
@@ -481,7 +482,15 @@ module ebr_early_recovery
 
   assign allocate_e2 = lookup_valid_e2_q & ~records_busy & ~rob_flush;
 
-  assign early_csr_no_record_e2 = lookup_valid_e2_q & records_busy & ~rob_flush;
+  assign no_record_e2 = lookup_valid_e2_q & records_busy & ~rob_flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_csr_no_record_q <= 1'b0;
+    end else begin
+      early_csr_no_record_q <= no_record_e2;
+    end
+  end
 
   // ==========================================================================
   // Candidate register

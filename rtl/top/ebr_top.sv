@@ -87,8 +87,8 @@ module ebr_top
   collector_config_t              csr_config_q;
   branch_position_t               boq_oldest_unresolved_q;
   accepted_event_t                collector_early_event_e1;
-  logic                           collector_csr_false_alarm_e1;
-  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_e1;
+  logic                           collector_csr_false_alarm_q;
+  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_q;
 
   rob_t                           walker_early_rob_head_q;
   rob_t                           early_walker_rob_e2;
@@ -101,10 +101,10 @@ module ebr_top
   branch_state_e                  boq_resolve_early_state_r2;
   marked_resolution_t [PORTS-1:0] resolve_early_marked_r1;
   early_candidate_t               early_resolve_candidate_q;
-  logic                           early_csr_no_record_e2;
+  logic                           early_csr_no_record_q;
 
-  logic                           walker_csr_restore_k;
-  logic                           walker_csr_walk_k;
+  logic                           walker_csr_restore_q;
+  logic                           walker_csr_walk_q;
   logic                           csr_ready_q;
   csr_response_t                  csr_response_q;
   statistics_t                    unit_csr_statistics;
@@ -193,8 +193,8 @@ module ebr_top
     .walker_early_rob_head_q    (walker_early_rob_head_q),
     .walker_restore_q           (walker_restore_q),
     .walker_block_q             (walker_block_q),
-    .walker_csr_restore_k       (walker_csr_restore_k),
-    .walker_csr_walk_k          (walker_csr_walk_k)
+    .walker_csr_restore_q       (walker_csr_restore_q),
+    .walker_csr_walk_q          (walker_csr_walk_q)
   );
 
   // ==========================================================================
@@ -257,8 +257,8 @@ module ebr_top
     .boq_resolve_record_r2        (boq_resolve_record_r2),
     .rob_flush                    (rob_flush),
     .collector_early_event_e1     (collector_early_event_e1),
-    .collector_csr_false_alarm_e1 (collector_csr_false_alarm_e1),
-    .collector_csr_dropped_e1     (collector_csr_dropped_e1)
+    .collector_csr_false_alarm_q  (collector_csr_false_alarm_q),
+    .collector_csr_dropped_q      (collector_csr_dropped_q)
   );
 
   // ==========================================================================
@@ -281,36 +281,14 @@ module ebr_top
     .resolve_early_marked_r1   (resolve_early_marked_r1),
     .rob_flush                 (rob_flush),
     .early_resolve_candidate_q (early_resolve_candidate_q),
-    .early_csr_no_record_e2    (early_csr_no_record_e2)
+    .early_csr_no_record_q     (early_csr_no_record_q)
   );
 
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  // Every counter runs one cycle behind its stage. The arbiter registers its
-  // own pulses, and the pulses of the other units are registered here.
-  logic                     walker_csr_restore_q;
-  logic                     walker_csr_walk_q;
-  logic                     collector_csr_false_alarm_q;
-  logic [EVENT_COUNT_W-1:0] collector_csr_dropped_q;
-  logic                     early_csr_no_record_q;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      walker_csr_restore_q        <= 1'b0;
-      walker_csr_walk_q           <= 1'b0;
-      collector_csr_false_alarm_q <= 1'b0;
-      collector_csr_dropped_q     <= '0;
-      early_csr_no_record_q       <= 1'b0;
-    end else begin
-      walker_csr_restore_q        <= walker_csr_restore_k;
-      walker_csr_walk_q           <= walker_csr_walk_k;
-      collector_csr_false_alarm_q <= collector_csr_false_alarm_e1;
-      collector_csr_dropped_q     <= collector_csr_dropped_e1;
-      early_csr_no_record_q       <= early_csr_no_record_e2;
-    end
-  end
-
+  // The units register their own pulses, and each counter runs one cycle
+  // behind its stage.
   always_comb begin
     unit_csr_statistics.mispredict         = resolve_csr_mispredict_q;
     unit_csr_statistics.restore_checkpoint = walker_csr_restore_q;

@@ -36,8 +36,8 @@ module ebr_walker
   output logic                    walker_block_q,
 
   // Statistics
-  output logic                    walker_csr_restore_k,
-  output logic                    walker_csr_walk_k
+  output logic                    walker_csr_restore_q,
+  output logic                    walker_csr_walk_q
 );
 
   // ==========================================================================
@@ -197,14 +197,16 @@ module ebr_walker
   logic        block_d;
   logic        restore_load;
   logic        work_load;
+  logic        restore_counted_k;
+  logic        walk_counted_k;
 
   always_comb begin
-    state_d      = state_q;
-    block_d      = walker_block_q;
-    restore_load         = 1'b0;
-    work_load            = 1'b0;
-    walker_csr_restore_k = 1'b0;
-    walker_csr_walk_k    = 1'b0;
+    state_d           = state_q;
+    block_d           = walker_block_q;
+    restore_load      = 1'b0;
+    work_load         = 1'b0;
+    restore_counted_k = 1'b0;
+    walk_counted_k    = 1'b0;
 
     // A flush is older than any recovery, and a new start abandons the
     // restore that would have been loaded in the same cycle.
@@ -219,10 +221,10 @@ module ebr_walker
       case (state_q)
         WALK_BASE: begin
           if (base_done_k) begin
-            state_d              = WALK_IDLE;
-            block_d              = 1'b0;
-            restore_load         = 1'b1;
-            walker_csr_restore_k = 1'b1;
+            state_d           = WALK_IDLE;
+            block_d           = 1'b0;
+            restore_load      = 1'b1;
+            restore_counted_k = 1'b1;
           end else begin
             state_d   = WALK_REPLAY;
             work_load = 1'b1;
@@ -230,10 +232,10 @@ module ebr_walker
         end
         WALK_REPLAY: begin
           if (walk_last) begin
-            state_d           = WALK_IDLE;
-            block_d           = 1'b0;
-            restore_load      = 1'b1;
-            walker_csr_walk_k = 1'b1;
+            state_d        = WALK_IDLE;
+            block_d        = 1'b0;
+            restore_load   = 1'b1;
+            walk_counted_k = 1'b1;
           end else begin
             work_load = 1'b1;
           end
@@ -252,6 +254,19 @@ module ebr_walker
     end else begin
       state_q        <= state_d;
       walker_block_q <= block_d;
+    end
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_csr_restore_q <= 1'b0;
+      walker_csr_walk_q    <= 1'b0;
+    end else begin
+      walker_csr_restore_q <= restore_counted_k;
+      walker_csr_walk_q    <= walk_counted_k;
     end
   end
 
