@@ -186,12 +186,33 @@ lookup sees exactly the writes made before its E1.
 2.7 Statistics
 --------------
 
-Each statistics pulse is registered once before it reaches the register
-block, so every counter advances at the end of the cycle after the stage
-named in the interface specification (section 9). The table lists where
-each pulse is formed and where it is registered.
+Every statistics pulse is registered once, in a reset flop of the unit that
+forms it, and the top level wires these outputs straight into the register
+block. Each counter therefore advances at the end of the cycle after the
+stage named in section 9 of the Eindhoven-BRU interface specification. The
+table lists each pulse with its counter, the stage and unit that form it,
+and its register.
 
-====================================== ========================== ====================== ========
+====================================== =================== ====================== ===============================
+Pulse                                  Counter             Formed in              Register
+====================================== =================== ====================== ===============================
+normal recovery acted on               ``MISPREDICTS``     R2, arbiter            ``resolve_csr_mispredict_q``
+early recovery acted on                ``EARLY``           R2, arbiter            ``resolve_csr_early_q``
+marked results on their new path       ``EARLY_CONFIRMED`` R1, arbiter            ``resolve_csr_confirmed_q``
+winner is a marked branch's mispredict ``EARLY_UNDONE``    R2, arbiter            ``resolve_csr_undone_q``
+restore loaded without replay          ``RESTORES``        restore engine         ``walker_csr_restore_q``
+restore loaded after a replay          ``WALKS``           restore engine         ``walker_csr_walk_q``
+false alarm                            ``FALSE_ALARMS``    E1, event collector    ``collector_csr_false_alarm_q``
+events dropped                         ``EVENTS_DROPPED``  E1, event collector    ``collector_csr_dropped_q``
+no free record                         ``NO_RECORD``       E2, early recovery     ``early_csr_no_record_q``
+====================================== =================== ====================== ===============================
+
+A marked result counts as confirmed unless the winner of the same cycle
+squashes it. A live tag is squashed exactly when it is younger than the
+winner, so the arbiter compares each marked tag with the winner's tag
+instead of reading the 128-bit squash mask. A marked branch is undone when
+the winning leaf is a port whose registered mispredict came from a marked
+branch.
 
 2.8 Oldest unresolved branch
 ----------------------------
