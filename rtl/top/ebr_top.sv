@@ -83,13 +83,12 @@ module ebr_top
   logic                           walker_block_q;
 
   redirect_t                      frontend_redirect_q;
-  logic           [PORTS-1:0]     execute_valid_r1;
 
   collector_config_t              csr_config_q;
   branch_position_t               boq_oldest_unresolved_q;
   accepted_event_t                collector_early_event_e1;
-  logic                           collector_csr_false_alarm_e1;
-  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_e1;
+  logic                           collector_csr_false_alarm_q;
+  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_q;
 
   rob_t                           walker_early_rob_head_q;
   rob_t                           early_walker_rob_e2;
@@ -102,10 +101,10 @@ module ebr_top
   branch_state_e                  boq_resolve_early_state_r2;
   marked_resolution_t [PORTS-1:0] resolve_early_marked_r1;
   early_candidate_t               early_resolve_candidate_q;
-  logic                           early_csr_no_record_e2;
+  logic                           early_csr_no_record_q;
 
-  logic                           walker_csr_restore_k;
-  logic                           walker_csr_walk_k;
+  logic                           walker_csr_restore_q;
+  logic                           walker_csr_walk_q;
   logic                           csr_ready_q;
   csr_response_t                  csr_response_q;
   statistics_t                    unit_csr_statistics;
@@ -124,12 +123,6 @@ module ebr_top
 
   assign rob_flush = rob_ebr_commit_i.flush;
 
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      execute_valid_r1[port] = execute_ebr_result_i[port].valid;
-    end
-  end
-
   // ==========================================================================
   // Branch order queue
   // ==========================================================================
@@ -144,7 +137,6 @@ module ebr_top
     .boq_head_q                 (boq_head_q),
     .boq_live_q                 (boq_live_q),
     .resolve_boq_tag_r1         (resolve_boq_tag_r1),
-    .execute_boq_valid_r1       (execute_valid_r1),
     .boq_resolve_record_r1      (boq_resolve_record_r1),
     .boq_resolve_state_r1       (boq_resolve_state_r1),
     .resolve_boq_resolved_r1    (resolve_boq_resolved_r1),
@@ -201,8 +193,8 @@ module ebr_top
     .walker_early_rob_head_q    (walker_early_rob_head_q),
     .walker_restore_q           (walker_restore_q),
     .walker_block_q             (walker_block_q),
-    .walker_csr_restore_k       (walker_csr_restore_k),
-    .walker_csr_walk_k          (walker_csr_walk_k)
+    .walker_csr_restore_q       (walker_csr_restore_q),
+    .walker_csr_walk_q          (walker_csr_walk_q)
   );
 
   // ==========================================================================
@@ -265,8 +257,8 @@ module ebr_top
     .boq_resolve_record_r2        (boq_resolve_record_r2),
     .rob_flush                    (rob_flush),
     .collector_early_event_e1     (collector_early_event_e1),
-    .collector_csr_false_alarm_e1 (collector_csr_false_alarm_e1),
-    .collector_csr_dropped_e1     (collector_csr_dropped_e1)
+    .collector_csr_false_alarm_q  (collector_csr_false_alarm_q),
+    .collector_csr_dropped_q      (collector_csr_dropped_q)
   );
 
   // ==========================================================================
@@ -289,36 +281,14 @@ module ebr_top
     .resolve_early_marked_r1   (resolve_early_marked_r1),
     .rob_flush                 (rob_flush),
     .early_resolve_candidate_q (early_resolve_candidate_q),
-    .early_csr_no_record_e2    (early_csr_no_record_e2)
+    .early_csr_no_record_q     (early_csr_no_record_q)
   );
 
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  // Every counter runs one cycle behind its stage. The arbiter registers its
-  // own pulses, and the pulses of the other units are registered here.
-  logic                     walker_csr_restore_q;
-  logic                     walker_csr_walk_q;
-  logic                     collector_csr_false_alarm_q;
-  logic [EVENT_COUNT_W-1:0] collector_csr_dropped_q;
-  logic                     early_csr_no_record_q;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      walker_csr_restore_q        <= 1'b0;
-      walker_csr_walk_q           <= 1'b0;
-      collector_csr_false_alarm_q <= 1'b0;
-      collector_csr_dropped_q     <= '0;
-      early_csr_no_record_q       <= 1'b0;
-    end else begin
-      walker_csr_restore_q        <= walker_csr_restore_k;
-      walker_csr_walk_q           <= walker_csr_walk_k;
-      collector_csr_false_alarm_q <= collector_csr_false_alarm_e1;
-      collector_csr_dropped_q     <= collector_csr_dropped_e1;
-      early_csr_no_record_q       <= early_csr_no_record_e2;
-    end
-  end
-
+  // The units register their own pulses, and each counter runs one cycle
+  // behind its stage.
   always_comb begin
     unit_csr_statistics.mispredict         = resolve_csr_mispredict_q;
     unit_csr_statistics.restore_checkpoint = walker_csr_restore_q;
