@@ -510,28 +510,31 @@ module ebr_tb;
     #2;
     rst_ni = 1'b1;
 
+    // Each test runs in a fork of its own, which Verilator emits as a function
+    // of its own. Called inline, all tests would share one function that the
+    // C++ compiler cannot optimize in reasonable time.
     case (test_name)
-      "measure_recovery":      run_measurements();
-      "older_during_walk":     test_older_during_walk();
-      "multi_mispredict":      test_multi_mispredict();
-      "checkpoints_exhausted": test_checkpoints_exhausted();
-      "committed_base":        test_committed_base();
-      "flush_stages":          test_flush_stages();
-      "flush_reuse":           test_flush_reuse();
-      "commit_gap":            test_commit_gap();
-      "stale_tag_reuse":       test_stale_tag_reuse();
-      "conditional_target":    test_conditional_target();
-      "no_stall":              test_no_stall();
-      "walk_latency":          test_walk_latency();
-      "early_meeting":         test_early_meeting();
-      "early_undo":            test_early_undo();
-      "early_targets":         test_early_targets();
-      "ras_underflow":         test_ras_underflow();
-      "records_full":          test_records_full();
-      "nested_mispredict":     test_nested_mispredict();
-      "event_classes":         test_event_classes();
-      "null_trap":             test_null_trap();
-      "reset_cases":           test_reset_cases();
+      "measure_recovery":      fork run_measurements(); join
+      "older_during_walk":     fork test_older_during_walk(); join
+      "multi_mispredict":      fork test_multi_mispredict(); join
+      "checkpoints_exhausted": fork test_checkpoints_exhausted(); join
+      "committed_base":        fork test_committed_base(); join
+      "flush_stages":          fork test_flush_stages(); join
+      "flush_reuse":           fork test_flush_reuse(); join
+      "commit_gap":            fork test_commit_gap(); join
+      "stale_tag_reuse":       fork test_stale_tag_reuse(); join
+      "conditional_target":    fork test_conditional_target(); join
+      "no_stall":              fork test_no_stall(); join
+      "walk_latency":          fork test_walk_latency(); join
+      "early_meeting":         fork test_early_meeting(); join
+      "early_undo":            fork test_early_undo(); join
+      "early_targets":         fork test_early_targets(); join
+      "ras_underflow":         fork test_ras_underflow(); join
+      "records_full":          fork test_records_full(); join
+      "nested_mispredict":     fork test_nested_mispredict(); join
+      "event_classes":         fork test_event_classes(); join
+      "null_trap":             fork test_null_trap(); join
+      "reset_cases":           fork test_reset_cases(); join
       "random_reset": begin
         fork
           reset_storm(300, 900);

@@ -876,18 +876,19 @@
   endtask
 
   task automatic test_conditional_target();
+    // Cases 0 to 2 mispredict the direction, with the decoded target or
+    // another one. Cases 3 and 4 are taken both ways and the target decides.
+    // Case 5 is not taken both ways and its target is ignored.
+    bit                taken[6]    = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
+    ebr_predict_mode_e mode[6]     = '{PREDICT_WRONG, PREDICT_WRONG, PREDICT_WRONG,
+                                       PREDICT_CORRECT, PREDICT_CORRECT, PREDICT_CORRECT};
+    longint unsigned   offset[6]   = '{64, 128, 64, 128, 64, 64};
+    bit                expected[6] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+
     for (int compressed = 0; compressed < 2; compressed++) begin
-      // direction mispredicts, with the decoded target or another one
-      target_case(1'b1, PREDICT_WRONG, 64, compressed, 1'b1);
-      target_case(1'b1, PREDICT_WRONG, 128, compressed, 1'b1);
-      target_case(1'b0, PREDICT_WRONG, 64, compressed, 1'b1);
-
-      // taken both ways, target decides
-      target_case(1'b1, PREDICT_CORRECT, 128, compressed, 1'b1);
-      target_case(1'b1, PREDICT_CORRECT, 64, compressed, 1'b0);
-
-      // not taken both ways, target ignored
-      target_case(1'b0, PREDICT_CORRECT, 64, compressed, 1'b0);
+      foreach (taken[number]) begin
+        target_case(taken[number], mode[number], offset[number], compressed, expected[number]);
+      end
     end
   endtask
 

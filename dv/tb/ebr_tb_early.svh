@@ -372,11 +372,11 @@
   endtask
 
   task automatic test_early_targets();
+    string labels[4] = '{"early_targets false alarm", "early_targets non-branch",
+                         "early_targets resolved branch", "early_targets outside the window"};
+
     train_round();
-    quiet_case("early_targets false alarm", 0);
-    quiet_case("early_targets non-branch", 1);
-    quiet_case("early_targets resolved branch", 2);
-    quiet_case("early_targets outside the window", 3);
+    foreach (labels[shape]) quiet_case(labels[shape], shape);
     marked_case();
     read_counters();
   endtask
@@ -540,10 +540,7 @@
   endtask
 
   task automatic test_null_trap();
-    null_case(1'b0, 1'b0);
-    null_case(1'b0, 1'b1);
-    null_case(1'b1, 1'b0);
-    null_case(1'b1, 1'b1);
+    for (int shape = 0; shape < 4; shape++) null_case(shape[1], shape[0]);
     read_counters();
   endtask
 
