@@ -8,18 +8,19 @@ SHELL         := /bin/bash
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-BUILD_DIR       ?= build
-BUILDS          ?= large small
-TOP             ?= ebr_top
-TB_TOP          ?= ebr_tb
-REGRESSION      ?= dv/tests/regression.list
-JOBS            ?= $(shell nproc)
-TEST_TIMEOUT    ?= 900
-TEST_PLUSARGS   ?=
-TEST_RESULTS    ?=
-VERILATOR_LINES ?= first
-PYTHON          ?= python3
-CC              := gcc
+BUILD_DIR        ?= build
+BUILDS           ?= large small
+TOP              ?= ebr_top
+TB_TOP           ?= ebr_tb
+REGRESSION       ?= dv/tests/regression.list
+JOBS             ?= $(shell nproc)
+TEST_TIMEOUT     ?= 900
+TEST_PLUSARGS    ?=
+TEST_RESULTS     ?=
+VERILATOR_LINES  ?= first
+VERILATOR_GROUPS ?= 16
+PYTHON           ?= python3
+CC               := gcc
 
 # ------------------------------------------------------------------------------
 # Sources
@@ -54,12 +55,14 @@ SLANG_FLAGS       += -Wno-useless-cast
 # Verilator testbench build
 # ------------------------------------------------------------------------------
 # Lint and style warnings are the lint target's job, so the testbench build
-# stops only on warnings that change what is simulated. The testbench's
-# initial process holds every test task inline and takes the C++ compiler
-# many minutes when optimized, so the model is built at -O0 in split files.
+# stops only on warnings that change what is simulated. The model is built at
+# -O1, except the slow-path code (constructors and initial setup), which runs
+# once and is built at -O0 to save compile time.
+VERILATOR_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
-                     --x-assign unique --x-initial unique --build-jobs 4 \
-                     --output-split 20000 -CFLAGS -O0 \
+                     --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+                     --output-split 20000 --output-groups $(VERILATOR_GROUPS) \
+                     -MAKEFLAGS "$(VERILATOR_OPT)" \
                      --top-module {top} -Mdir {dir} -o simulation \
                      {sources} $(ISS_OBJECT)
 VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \

@@ -10,6 +10,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -25,7 +26,14 @@ class Line:
         self.test = test
         self.seed = seed
         self.cycles = cycles
-        self.extra = extra
+        self.coverage_cycles = None
+        kept = []
+        for plusarg in extra.split():
+            if plusarg.startswith("+coverage_cycles="):
+                self.coverage_cycles = plusarg.split("=", 1)[1]
+            else:
+                kept.append(plusarg)
+        self.extra = " ".join(kept)
 
     def name(self):
         label = f"{self.build} {self.test} {self.seed}"
@@ -47,22 +55,34 @@ def read_list(path):
         if (len(fields) < 4 or not fields[2].isdigit() or not fields[3].isdigit()
                 or not all(field.startswith("+") for field in fields[4:])):
             sys.exit(f"{path}:{number}: expected <build> <test> <seed> <cycles> [+plusarg ...]")
-        lines.append(Line(*fields[:4], " ".join(fields[4:])))
+        line = Line(*fields[:4], " ".join(fields[4:]))
+        if line.coverage_cycles is not None and not line.coverage_cycles.isdigit():
+            sys.exit(f"{path}:{number}: +coverage_cycles needs a cycle count")
+        lines.append(line)
     return lines
 
 
+# Line selections: every line, none, the first line of each build and test,
+# or for coverage every line with its own coverage cycle count and the first
+# line of each build and test that has no such line.
 def pick_lines(lines, mode):
     if mode == "all":
         return list(lines)
     if mode == "none":
         return []
-    if mode != "first":
+    if mode not in ("first", "coverage"):
         sys.exit(f"unknown line selection {mode}")
-    seen = set()
     picked = []
+    covered = set()
+    if mode == "coverage":
+        for line in lines:
+            if line.coverage_cycles is not None:
+                line.cycles = line.coverage_cycles
+                picked.append(line)
+                covered.add((line.build, line.test))
     for line in lines:
-        if (line.build, line.test) not in seen:
-            seen.add((line.build, line.test))
+        if (line.build, line.test) not in covered:
+            covered.add((line.build, line.test))
             picked.append(line)
     return picked
 
@@ -70,6 +90,28 @@ def pick_lines(lines, mode):
 # ------------------------------------------------------------------------------
 # Process control
 # ------------------------------------------------------------------------------
+class Slots:
+    """Job slots shared by every step. A compile takes all of them, because
+    the compiler runs as many jobs of its own."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.condition = threading.Condition()
+
+    def take(self, count):
+        count = min(count, self.count)
+        with self.condition:
+            self.condition.wait_for(lambda: self.free >= count)
+            self.free -= count
+        return count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
 def run_command(command, log_path, timeout):
     with open(log_path, "w") as log:
         log.write(f"# {command}\n")
@@ -124,8 +166,12 @@ class Simulator:
             if not template:
                 continue
             log_path = folder / f"{step}.log"
-            status = run_command(template.format(**self.fields(build, top)), log_path,
-                                 self.options.timeout)
+            taken = self.options.slots.take(self.options.jobs if step == "compile" else 1)
+            try:
+                status = run_command(template.format(**self.fields(build, top)), log_path,
+                                     self.options.build_timeout)
+            finally:
+                self.options.slots.give(taken)
             if status != 0:
                 return f"build error, see {log_path}"
         return None
@@ -134,9 +180,13 @@ class Simulator:
         top = self.options.top_of(line)
         log_path = (self.folder(line.build, top) / "logs" /
                     ("_".join(line.name().split()[1:]) + ".log"))
+        taken = self.options.slots.take(1)
         started = time.monotonic()
-        status = run_command(self.run.format(**self.fields(line.build, top, line)), log_path,
-                             self.options.timeout)
+        try:
+            status = run_command(self.run.format(**self.fields(line.build, top, line)),
+                                 log_path, self.options.timeout)
+        finally:
+            self.options.slots.give(taken)
         seconds = time.monotonic() - started
         if status is None:
             return "timeout", f"no end after {self.options.timeout} s", log_path, seconds
@@ -159,6 +209,7 @@ def parse_arguments():
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--top", required=True)
     parser.add_argument("--dut", required=True)
     parser.add_argument("--plusargs", default="")
@@ -170,6 +221,7 @@ def parse_arguments():
         parser.add_argument(option, action="append", default=[])
     options = parser.parse_args()
     options.sources = dict(item.split("=", 1) for item in options.sources)
+    options.slots = Slots(max(1, options.jobs))
 
     # A test named after a unit testbench runs that testbench alone
     def top_of(line):
