@@ -7,8 +7,7 @@
 # ------------------------------------------------------------------------------
 COVERAGE_DIR        ?= $(BUILD_DIR)/coverage
 COVERAGE_GOAL       ?= 90
-# The first line of each build and test, about 14 CPU minutes in all
-COVERAGE_LINES      ?= first
+COVERAGE_LINES      ?= coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
 
 # The exclusions file must come before the sources, because the simulator
@@ -25,8 +24,8 @@ COVERAGE_RUN     = $(VERILATOR_RUN) \
 .PHONY: coverage
 
 coverage: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
-	rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/cover_points \
-	  $(COVERAGE_DIR)/results.tsv
+	rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/results.tsv \
+	  $(COVERAGE_DIR)/merged_*.dat
 	mkdir -p $(COVERAGE_DIR)
 	find $(COVERAGE_DIR) -name 'coverage_*.dat' -delete
 	status=0; \
@@ -39,6 +38,6 @@ coverage: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	  --run '$(COVERAGE_RUN)' --lines $(COVERAGE_LINES) || status=1; \
 	$(PYTHON) dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
 	  --build-dir $(COVERAGE_DIR) --unit-dir dv/unit --exclusions $(COVERAGE_EXCLUSIONS) \
-	  $(foreach build,$(BUILDS),--file-list rtl/$(build).f) \
+	  $(foreach build,$(BUILDS),--file-list $(build)=rtl/$(build).f) \
 	  --goal $(COVERAGE_GOAL) || status=1; \
 	exit $$status

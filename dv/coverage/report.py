@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ==============================================================================
-# report.py : merge, report and check RTL coverage
+# report.py : merge, report and check RTL coverage per build
 # ==============================================================================
 
 import argparse
@@ -11,22 +11,21 @@ import sys
 from pathlib import Path
 
 SUMMARY_LINE = re.compile(r"^ {2,4}(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)$")
+DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 GATED_TYPES = ("line", "branch")
 
 
-def fail(message):
-    print(f"COVERAGE FAILED: {message}")
-    return 1
+class Failure(Exception):
+    pass
 
 
-def run(command, log_path=None):
+def run(command, log_path):
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             stdin=subprocess.DEVNULL, text=True)
-    if log_path:
-        Path(log_path).write_text(result.stdout)
+    Path(log_path).write_text(result.stdout)
     if result.returncode != 0:
         print(result.stdout)
-        sys.exit(fail(f"{' '.join(command[:2])} exited with status {result.returncode}"))
+        raise Failure(f"{' '.join(command[:2])} exited with status {result.returncode}")
     return result.stdout
 
 
@@ -39,7 +38,8 @@ def check_exclusions(path):
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
         if text.startswith(("coverage_off", "coverage_block_off")):
-            if not previous.startswith("//") or len(previous) < 8:
+            reason = previous[2:].strip() if previous.startswith("//") else ""
+            if len(reason.split()) < 3:
                 problems.append(f"{path}:{number}: exclusion without a reason above it")
         previous = text
     return problems
@@ -50,19 +50,19 @@ def excluded_patterns(path):
                       Path(path).read_text(), re.MULTILINE)
 
 
-def design_files(file_lists, rtl_dir):
+def design_files(file_list, rtl_dir):
     files = set()
-    for file_list in file_lists:
-        for text in Path(file_list).read_text().splitlines():
-            text = text.split("//", 1)[0].strip()
-            if text.startswith(rtl_dir + "/") and text.endswith(".sv"):
-                if re.search(r"^\s*module\b", Path(text).read_text(), re.MULTILINE):
-                    files.add(text)
+    for text in Path(file_list).read_text().splitlines():
+        text = text.split("//", 1)[0].strip()
+        if text.startswith(rtl_dir + "/") and text.endswith(".sv"):
+            if re.search(r"^\s*module\b", Path(text).read_text(), re.MULTILINE):
+                files.add(text)
     return files
 
 
-def data_files(options):
-    files = []
+def data_files(options, builds):
+    """Coverage data of each build, split into top-level and unit testbench runs."""
+    runs = {build: {"top": [], "unit": {}} for build in builds}
     problems = []
     seen = set()
     for row in Path(options.results).read_text().splitlines():
@@ -71,8 +71,12 @@ def data_files(options):
             problems.append(f"unparsed result line: {row!r}")
             continue
         _, build, test, seed, verdict, reason = fields
+        if build not in runs:
+            problems.append(f"{build} {test} {seed}: build has no file list")
+            continue
         folder = Path(options.build_dir) / "verilator" / build
-        if (Path(options.unit_dir) / f"{test}.sv").is_file():
+        unit = (Path(options.unit_dir) / f"{test}.sv").is_file()
+        if unit:
             folder = folder / test
         data = folder / "logs" / f"coverage_{seed}.dat"
         if data in seen:
@@ -82,9 +86,11 @@ def data_files(options):
             problems.append(f"{build} {test} {seed}: {verdict} ({reason}), not merged")
         elif not data.is_file():
             problems.append(f"{build} {test} {seed}: no coverage data in {data}")
+        elif unit:
+            runs[build]["unit"].setdefault(test, []).append(str(data))
         else:
-            files.append(str(data))
-    return files, problems
+            runs[build]["top"].append(str(data))
+    return runs, problems
 
 
 # ------------------------------------------------------------------------------
@@ -95,10 +101,7 @@ def parse_report(text):
     section = None
     name = None
     for line in text.splitlines():
-        if not line.strip():
-            continue
-        if line.startswith("Note: hierarchy report contains collapsed"):
-            print(line)
+        if not line.strip() or line.startswith("Note: hierarchy report contains collapsed"):
             continue
         if not line.startswith(" ") and line.endswith(":"):
             section = line[:-1]
@@ -111,12 +114,34 @@ def parse_report(text):
             sections[section][match[1]] = (int(match[3]), int(match[4]))
         elif section and match and line.startswith("    ") and name:
             sections[section][name][match[1]] = (int(match[3]), int(match[4]))
-        elif section and re.match(r"^  [\w.$\[\]]+$", line):
+        elif section and re.match(r"^  \S+$", line):
             name = line.strip()
             sections[section][name] = {}
         else:
-            raise ValueError(f"unparsed report line: {line!r}")
+            raise Failure(f"unparsed report line: {line!r}")
+    for needed in ("Coverage Summary", "Design Unit Coverage Summary"):
+        if needed not in sections:
+            raise Failure(f"report has no {needed} section")
+    for kind in GATED_TYPES:
+        if kind not in sections["Coverage Summary"]:
+            raise Failure(f"report gives no {kind} total")
     return sections
+
+
+def read_points(path):
+    """User coverage points of a merged data file, keyed by hierarchy and name."""
+    points = {}
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = DATA_LINE.match(line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:]
+                      if "\x02" in item)
+        if fields.get("t") != "user":
+            continue
+        key = (fields.get("h", "?"), fields.get("o", "?"))
+        points[key] = points.get(key, 0) + int(match[2])
+    return points
 
 
 def source_of(unit, rtl_dir, checker_dir):
@@ -128,119 +153,181 @@ def source_of(unit, rtl_dir, checker_dir):
     return None
 
 
+def per_file(sections, options, problems, build):
+    files = {}
+    for unit, counts in sections["Design Unit Coverage Summary"].items():
+        design = {kind: counts[kind] for kind in GATED_TYPES if kind in counts}
+        if not design:
+            continue
+        source = source_of(unit, options.rtl_dir, options.checker_dir)
+        if source is None or not source.startswith(options.rtl_dir + "/"):
+            problems.append(f"{build}: design unit {unit} counted outside {options.rtl_dir}/")
+            continue
+        row = files.setdefault(source, {kind: [0, 0] for kind in GATED_TYPES})
+        for kind, (covered, total) in design.items():
+            row[kind][0] += covered
+            row[kind][1] += total
+    return files
+
+
 def percent(covered, total):
     return 100.0 * covered / total if total else 100.0
 
 
-def cell(covered, total):
+def cell(counts):
+    covered, total = counts
     if not total:
-        return f"{'-':>17}"
-    return f"{covered:5}/{total:<5} {percent(covered, total):5.1f}%"
+        return f"{'-':>18}"
+    return f"{covered:5}/{total:<5} {percent(covered, total):5.1f} %"
+
+
+# ------------------------------------------------------------------------------
+# One build
+# ------------------------------------------------------------------------------
+def merge_and_report(files, output, label):
+    merged = output / f"merged_{label}.dat"
+    run(["verilator_coverage", "--write", str(merged)] + files, output / f"merge_{label}.log")
+    report = run(["verilator_coverage", "--report", "summary,hier", str(merged)],
+                 output / f"report_{label}.txt")
+    return merged, parse_report(report)
+
+
+def check_build(build, file_list, runs, options, problems):
+    output = Path(options.build_dir)
+    print(f"\n== Build {build} ==")
+    top_runs = runs["top"]
+    unit_runs = runs["unit"]
+    if not top_runs:
+        problems.append(f"{build}: no top-level coverage data to merge")
+        return {}
+
+    merged_top, top = merge_and_report(top_runs, output, f"{build}_top")
+    annotated = output / "annotated" / build
+    annotated.mkdir(parents=True, exist_ok=True)
+    run(["verilator_coverage", "--annotate", str(annotated), "--annotate-all",
+         "--annotate-points", "--annotate-min", "1", str(merged_top)],
+        output / f"annotate_{build}.log")
+    top_files = per_file(top, options, problems, build)
+
+    # Unit testbenches are shown beside the top level but not counted, because
+    # their points sit in another hierarchy and a merge adds them rather than
+    # joining them with the top-level points.
+    unit_files = {}
+    helpers = {}
+    for test, files in sorted(unit_runs.items()):
+        _, alone = merge_and_report(files, output, f"{build}_{test}")
+        for source, counts in per_file(alone, options, problems, build).items():
+            helpers.setdefault(source, []).append(test)
+            row = unit_files.setdefault(source, {kind: [0, 0] for kind in GATED_TYPES})
+            for kind in GATED_TYPES:
+                row[kind][0] += counts[kind][0]
+                row[kind][1] += counts[kind][1]
+
+    patterns = excluded_patterns(options.exclusions)
+    for source in sorted(design_files(file_list, options.rtl_dir) - set(top_files)):
+        if not any(fnmatch.fnmatch(source, pattern) for pattern in patterns):
+            problems.append(f"{build}: {source} has no coverage points and no exclusion")
+
+    print(f"{len(top_runs)} top-level runs merged and gated, "
+          f"{sum(len(files) for files in unit_runs.values())} unit testbench runs shown apart")
+    print(f"{'Unit':22} {'Lines':>18} {'Branches':>18}   {'Unit tb lines':>18} "
+          f"{'Unit tb branches':>18}   Unit testbenches")
+    empty = {kind: [0, 0] for kind in GATED_TYPES}
+    for source in sorted(top_files, key=lambda source: Path(source).stem):
+        counts = top_files[source]
+        apart = unit_files.get(source, empty)
+        low = [kind for kind in GATED_TYPES if percent(*counts[kind]) < options.goal]
+        names = ", ".join(helpers.get(source, [])) or "none"
+        print(f"{Path(source).stem:22} {cell(counts['line'])} {cell(counts['branch'])}   "
+              f"{cell(apart['line'])} {cell(apart['branch'])}   {names}"
+              f"{'   below goal' if low else ''}")
+        for kind in low:
+            problems.append(f"{build}: {Path(source).stem} {kind} coverage "
+                            f"{percent(*counts[kind]):.1f} % is below {options.goal:.0f} %")
+    totals = top["Coverage Summary"]
+    print(f"{'Total':22} {cell(totals['line'])} {cell(totals['branch'])}")
+    for kind in GATED_TYPES:
+        if totals[kind][1] == 0:
+            problems.append(f"{build}: no {kind} coverage points")
+        elif percent(*totals[kind]) < options.goal:
+            problems.append(f"{build}: {kind} coverage {percent(*totals[kind]):.1f} % "
+                            f"is below {options.goal:.0f} %")
+    return read_points(merged_top)
+
+
+# ------------------------------------------------------------------------------
+# Cover points
+# ------------------------------------------------------------------------------
+def check_points(points, builds, options, problems):
+    names = sorted({key for build in builds for key in points[build]},
+                   key=lambda key: (options.plan_instance not in key[0], key[0], key[1]))
+    print(f"\n== Cover points ==")
+    print(f"{'Point':60} " + " ".join(f"{build:>10}" for build in builds))
+    plan_seen = False
+    for hierarchy, name in names:
+        plan = hierarchy.split(".")[-1] == options.plan_instance or \
+            f".{options.plan_instance}." in f".{hierarchy}."
+        plan_seen |= plan
+        label = hierarchy.split(".", 1)[-1]
+        cells = []
+        for build in builds:
+            count = points[build].get((hierarchy, name))
+            if count is None:
+                cells.append(f"{'n/a':>10}")
+            elif count == 0:
+                cells.append(f"{'MISSED':>10}")
+                if plan:
+                    problems.append(f"{build}: cover point {label} missed")
+            else:
+                cells.append(f"{count:10}")
+        print(f"{label:60} " + " ".join(cells))
+    if not plan_seen:
+        problems.append(f"no cover point of {options.plan_instance} in the coverage data")
+    print("n/a: the point does not exist in that build. Points outside "
+          f"{options.plan_instance} are listed but not gated.")
 
 
 # ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description="Merge and check RTL coverage.")
+    parser = argparse.ArgumentParser(description="Merge and check RTL coverage per build.")
     parser.add_argument("--results", required=True)
     parser.add_argument("--build-dir", required=True)
     parser.add_argument("--unit-dir", default="dv/unit")
     parser.add_argument("--rtl-dir", default="rtl")
     parser.add_argument("--checker-dir", default="dv/checkers")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--file-list", action="append", default=[])
+    parser.add_argument("--file-list", action="append", default=[],
+                        help="BUILD=FILE, one for each build")
+    parser.add_argument("--plan-instance", default="u_cover_points")
     parser.add_argument("--goal", type=float, default=90.0)
     options = parser.parse_args()
-    output = Path(options.build_dir)
 
+    file_lists = dict(item.split("=", 1) for item in options.file_list)
+    builds = list(file_lists)
     problems = check_exclusions(options.exclusions)
+    if not builds:
+        problems.append("no build file list given")
     if not Path(options.results).is_file():
-        return fail(f"no test results in {options.results}")
-    files, line_problems = data_files(options)
-    problems += line_problems
-    if not files:
-        for problem in problems:
-            print(problem)
-        return fail("no coverage data to merge")
-
-    # Merge and report
-    merged = output / "merged.dat"
-    run(["verilator_coverage", "--write", str(merged)] + files, output / "merge.log")
-    report = run(["verilator_coverage", "--report", "summary,hier", str(merged)],
-                 output / "report.txt")
-    run(["verilator_coverage", "--annotate", str(output / "annotated"), "--annotate-all",
-         "--annotate-points", "--annotate-min", "1", str(merged)], output / "annotate.log")
-    run(["verilator_coverage", "--filter-type", "user", "--annotate-points",
-                  "--annotate-all", "--annotate-min", "1", "--annotate",
-                  str(output / "cover_points"), str(merged)], output / "cover_points.log")
+        problems.append(f"no test results in {options.results}")
+        builds = []
     try:
-        sections = parse_report(report)
-    except ValueError as error:
-        return fail(str(error))
-    for needed in ("Coverage Summary", "Design Unit Coverage Summary"):
-        if needed not in sections:
-            return fail(f"report has no {needed} section")
-    totals = sections["Coverage Summary"]
-    for kind in GATED_TYPES:
-        if kind not in totals:
-            return fail(f"report gives no {kind} total")
+        runs, line_problems = data_files(options, builds) if builds else ({}, [])
+        problems += line_problems
+        points = {build: check_build(build, file_lists[build], runs[build], options, problems)
+                  for build in builds}
+        if builds:
+            check_points(points, builds, options, problems)
+    except Failure as error:
+        problems.append(str(error))
 
-    # Per-file table
-    per_file = {}
-    for unit, counts in sections["Design Unit Coverage Summary"].items():
-        source = source_of(unit, options.rtl_dir, options.checker_dir)
-        design = {kind: counts[kind] for kind in GATED_TYPES if kind in counts}
-        if design and (source is None or not source.startswith(options.rtl_dir + "/")):
-            problems.append(f"design unit {unit} counted outside {options.rtl_dir}/")
-            continue
-        if not design:
-            continue
-        row = per_file.setdefault(source, {kind: [0, 0] for kind in GATED_TYPES})
-        for kind, (covered, total) in design.items():
-            row[kind][0] += covered
-            row[kind][1] += total
-
-    # A module file that is in a build but never counted must be excluded
-    patterns = excluded_patterns(options.exclusions)
-    for source in sorted(design_files(options.file_list, options.rtl_dir) - set(per_file)):
-        if not any(fnmatch.fnmatch(source, pattern) for pattern in patterns):
-            problems.append(f"{source} has no coverage points and no exclusion")
-
-    print(f"{'File':44} {'Lines':>17} {'Branches':>17}")
-    for source in sorted(per_file):
-        cells = [cell(*per_file[source][kind]) for kind in GATED_TYPES]
-        low = any(percent(*per_file[source][kind]) < options.goal for kind in GATED_TYPES)
-        print(f"{source:44} {cells[0]} {cells[1]}{'  below goal' if low else ''}")
-    cells = [cell(*totals[kind]) for kind in GATED_TYPES]
-    print(f"{'Total':44} {cells[0]} {cells[1]}")
-
-    # Cover points
-    cover_lines = []
-    for annotated in sorted((output / "cover_points").glob("*")):
-        cover_lines += [text.strip() for text in annotated.read_text().splitlines()
-                        if "point: type=user" in text]
-    print(f"\nCover points reported: {len(cover_lines)}")
-    for line in sorted(cover_lines, key=lambda text: text.split("hier=")[-1]):
-        count, _, rest = line.lstrip("+%").partition("point:")
-        print(f"  {int(count):10}  {rest.split('hier=')[-1]}")
-    if "user" in totals:
-        print(f"Cover points hit: {totals['user'][0]} of {totals['user'][1]}")
-    elif cover_lines:
-        problems.append("cover points listed but no user total in the report")
-
-    print(f"\nMerged {len(files)} runs, annotated sources in {output / 'annotated'}")
-    for kind in GATED_TYPES:
-        if percent(*totals[kind]) < options.goal:
-            problems.append(f"{kind} coverage {percent(*totals[kind]):.1f}% "
-                            f"is below {options.goal:.0f}%")
-    for kind in GATED_TYPES:
-        if totals[kind][1] == 0:
-            problems.append(f"no {kind} coverage points")
+    print()
     for problem in problems:
         print(problem)
     if problems:
-        return fail(f"{len(problems)} problem(s)")
+        print(f"COVERAGE FAILED: {len(problems)} problem(s)")
+        return 1
     print("COVERAGE PASSED")
     return 0
 
