@@ -268,7 +268,7 @@ def check_points(points, builds, options, problems):
         plan = hierarchy.split(".")[-1] == options.plan_instance or \
             f".{options.plan_instance}." in f".{hierarchy}."
         plan_seen |= plan
-        label = hierarchy.split(".", 1)[-1]
+        label = hierarchy.split(".", 1)[-1].replace("__DOT__", ".")
         cells = []
         for build in builds:
             count = points[build].get((hierarchy, name))
