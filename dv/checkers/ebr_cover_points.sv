@@ -9,10 +9,9 @@ module ebr_cover_points
   input logic                              clk_i,
   input logic                              rst_ni,
 
-  // Ports of the unit
+  // Ports and allocation
   input rename_group_t                     rename_group_a,
   input tag_t           [WIDTH-1:0]        boq_slot_tag_a,
-  input rename_status_t                    ebr_rename_status_o,
   input restore_t                          ebr_rename_restore_o,
   input commit_t                           rob_ebr_commit_i,
   input resolution_t    [PORTS-1:0]        execute_ebr_result_i,
@@ -492,7 +491,6 @@ bind ebr_top ebr_cover_points u_cover_points (
   .rst_ni                    (rst_sync_n),
   .rename_group_a            (rename_group_a),
   .boq_slot_tag_a            (boq_slot_tag_a),
-  .ebr_rename_status_o       (ebr_rename_status_o),
   .ebr_rename_restore_o      (ebr_rename_restore_o),
   .rob_ebr_commit_i          (rob_ebr_commit_i),
   .execute_ebr_result_i      (execute_ebr_result_i),
