@@ -172,7 +172,12 @@ flush abandons the walk at any step.
 ------------------
 
 The collector picks one event in E1 and forms the table index, and both
-single-port tables are read at the clock edge. In E2 the early-recovery
+single-port tables are read at the clock edge. The event valid and the false
+alarm are formed beside the pick rather than from it. Each source is checked
+against the recovery decided in R2 and against the registered oldest
+unresolved branch, and the taken event is valid when some source is kept and
+every kept source has that branch older than itself. Only the table address
+then waits for the pick. In E2 the early-recovery
 control checks the entry, subtracts the distance from the event's ROB index,
 reads the rename log entry and the branch record of the target through their
 own read ports, and registers a candidate with its new path. In R2 the

@@ -148,16 +148,17 @@ module ebr_event_collector
   // ==========================================================================
   // E1 filters
   // ==========================================================================
-  // The squash by this cycle's R2 recovery is applied after the pick, to keep
+  // The squash by this cycle's R2 recovery is left out of the pick, to keep
   // the late R2 result off the table index path. It drops every event younger
-  // than the recovery's branch, so it never drops the oldest event alone, and
-  // the taken event checks its own ROB index against the recovery.
+  // than the recovery's branch, so the oldest candidate is kept exactly when
+  // any candidate is, and then it is also the oldest kept event.
   logic [EVENT_SOURCES-1:0] class_accepted;
   logic [EVENT_SOURCES-1:0] limit_accepted;
   logic [EVENT_SOURCES-1:0] history_squashed;
   logic [EVENT_SOURCES-1:0] current_squashed;
   logic [EVENT_SOURCES-1:0] no_older_branch;
   logic [EVENT_SOURCES-1:0] candidate_e1;
+  logic [EVENT_SOURCES-1:0] kept_e1;
   logic [EVENT_SOURCES-1:0] left_e1;
 
   always_comb begin
@@ -198,7 +199,8 @@ module ebr_event_collector
 
       candidate_e1[source] = source_e1[source].valid & class_accepted[source]
                            & limit_accepted[source] & ~history_squashed[source];
-      left_e1[source]      = candidate_e1[source] & ~current_squashed[source] & ~rob_flush;
+      kept_e1[source]      = candidate_e1[source] & ~current_squashed[source];
+      left_e1[source]      = kept_e1[source] & ~rob_flush;
     end
   end
 
@@ -238,10 +240,13 @@ module ebr_event_collector
   // ==========================================================================
   // Taken event
   // ==========================================================================
+  // The valid and the false alarm do not wait for the pick. The oldest kept
+  // event has an older unresolved branch exactly when every kept event has
+  // one, so the copy is compared with each source on its own.
   accepted_event_t [EVENT_SOURCES-1:0] source_fields;
   accepted_event_t                     picked_e1;
-  logic                                picked_left;
-  logic                                picked_false_alarm;
+  logic                                any_kept;
+  logic                                any_false_alarm;
   logic                                false_alarm_e1;
 
   always_comb begin
@@ -260,17 +265,17 @@ module ebr_event_collector
       picked_e1 = picked_e1
                 | (source_fields[source] & {$bits(accepted_event_t){pick_onehot[source]}});
     end
-    picked_left        = (|pick_onehot) & ~rob_flush
-                       & ~(recovery_decided_r2 & rob_older(resolve_recovery_r2.rob, picked_e1.rob));
-    picked_false_alarm = |(pick_onehot & no_older_branch);
   end
+
+  assign any_kept        = |kept_e1;
+  assign any_false_alarm = |(kept_e1 & no_older_branch);
 
   always_comb begin
     collector_early_event_e1       = picked_e1;
-    collector_early_event_e1.valid = picked_left & ~picked_false_alarm;
+    collector_early_event_e1.valid = any_kept & ~any_false_alarm & ~rob_flush;
   end
 
-  assign false_alarm_e1 = picked_left & picked_false_alarm;
+  assign false_alarm_e1 = any_false_alarm & ~rob_flush;
 
   // ==========================================================================
   // Dropped count

@@ -230,10 +230,11 @@ module ebr_early_recovery
                    & ~rob_flush;
 
   // Port controls with the event valid last
-  // The event valid is formed late in the collector, behind this cycle's
-  // recovery. The write and the table pins are therefore written out for
-  // each value of the valid and picked by it at the end. The write goes when
-  // one waits and no lookup takes the port.
+  // The event valid is formed behind this cycle's recovery in the collector.
+  // The write is therefore written out for each value of the valid and picked
+  // by it at the end. The write goes when one waits and no lookup takes the
+  // port. The table index comes from the pick and meets only the last mux of
+  // each address.
   logic event_valid_e1;
   logic event_write_e1;
   logic idle_write_e1;
@@ -284,9 +285,7 @@ module ebr_early_recovery
   distance_index_t             distance_ram_address;
 
   assign distance_ram_enable  = ~rob_flush & (event_valid_e1 | write_waiting);
-  assign distance_ram_address = event_valid_e1
-      ? (event_write_e1 ? write_record.index : lookup_index_e1)
-      : (idle_write_e1  ? write_record.index : lookup_index_e1);
+  assign distance_ram_address = write_e1 ? write_record.index : lookup_index_e1;
 
   ebr_ram_1rw #(
     .DEPTH (DISTANCE_ENTRIES),
@@ -322,9 +321,8 @@ module ebr_early_recovery
   assign target_ram_enable  = event_valid_e1
       ? ~rob_flush & (~(records_busy & write_waiting) | write_record.target_write)
       : idle_target_write_e1;
-  assign target_ram_address = event_valid_e1
-      ? (event_target_write_e1 ? write_record.index[TARGET_INDEX_W-1:0] : lookup_target_index_e1)
-      : (idle_target_write_e1  ? write_record.index[TARGET_INDEX_W-1:0] : lookup_target_index_e1);
+  assign target_ram_address = target_write_e1 ? write_record.index[TARGET_INDEX_W-1:0]
+                                              : lookup_target_index_e1;
 
   ebr_ram_1rw #(
     .DEPTH (TARGET_ENTRIES),
