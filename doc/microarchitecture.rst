@@ -177,7 +177,9 @@ alarm are formed beside the pick rather than from it. Each source is checked
 against the recovery decided in R2 and against the registered oldest
 unresolved branch, and the taken event is valid when some source is kept and
 every kept source has that branch older than itself. Only the table address
-then waits for the pick. In E2 the early-recovery
+then waits for the pick. In the small build the tables are flops, and the
+wrapper registers the read address and reads the array in E2, so the
+1,024-way read mux is not in E1. In E2 the early-recovery
 control checks the entry, subtracts the distance from the event's ROB index,
 reads the rename log entry and the branch record of the target through their
 own read ports, and registers a candidate with its new path. In R2 the

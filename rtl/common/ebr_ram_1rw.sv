@@ -28,9 +28,12 @@ module ebr_ram_1rw #(
     // ========================================================================
     // Flop array
     // ========================================================================
+    // The address of a read is registered and the array is read in the next
+    // cycle, so the wide read mux stays out of the address cycle. No write
+    // can come between the two, because the read cycle itself is not one.
     logic [WIDTH-1:0]                    memory_q [DEPTH];
     logic [2**ADDRESS_W-1:0][WIDTH-1:0]  memory_view;
-    logic [WIDTH-1:0]                    read_data_q;
+    logic [ADDRESS_W-1:0]                read_address_q;
 
     always_ff @(posedge clk_i) begin
       if (enable_i && write_i) begin
@@ -49,11 +52,11 @@ module ebr_ram_1rw #(
 
     always_ff @(posedge clk_i) begin
       if (read_enable) begin
-        read_data_q <= memory_view[address_i];
+        read_address_q <= address_i;
       end
     end
 
-    assign read_data_o = read_data_q;
+    assign read_data_o = memory_view[read_address_q];
 
   end else begin : g_macros
 
