@@ -34,13 +34,26 @@ module ebr_frontend_repair
   // its fall-through added from its own PC while the select runs, and the
   // winner's is picked afterwards. One incrementer from bit 2 up serves both
   // instruction lengths.
+  // The carries come from a log-depth prefix of trailing ones, because
+  // synthesis otherwise builds a ripple chain along the 62 upper bits.
+  function automatic logic [UPPER_PC_W-1:0] increment(input logic [UPPER_PC_W-1:0] value);
+    logic [UPPER_PC_W-1:0] ones;
+    ones = value;
+    for (int span = 1; span < UPPER_PC_W; span *= 2) begin
+      for (int bit_index = UPPER_PC_W - 1; bit_index >= span; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-span];
+      end
+    end
+    return value ^ {ones[UPPER_PC_W-2:0], 1'b1};
+  endfunction
+
   always_comb begin
     for (int leaf = 0; leaf < LEAVES; leaf++) begin
       logic [UPPER_PC_W-1:0] upper_next;
       pc_t                   pc;
 
       pc         = resolve_frontend_pc_r2[leaf];
-      upper_next = pc[PC_W-1:2] + UPPER_PC_W'(1);
+      upper_next = increment(pc[PC_W-1:2]);
 
       if (!resolve_frontend_compressed_r2[leaf]) begin
         fall_through_r2[leaf] = {upper_next, pc[1:0]};
