@@ -44,6 +44,7 @@ module ebr_formal_tb
   localparam pc_t         TARGET_FAR    = 64'h0000_0000_0000_2000;
   localparam int unsigned AGE_W         = $clog2(LIFE_BOUND + 2);
   localparam int unsigned RESTORE_AGE_W = $clog2(RESTORE_LIMIT + 2);
+  localparam logic [CSR_ADDRESS_W-1:0] CONTROL_ADDRESS = 12'h000;
 
   // Kill visible in t+2 and restore no later than t+RESTORE_LIMIT
   localparam int unsigned RESTORE_AGE_MAX = RESTORE_LIMIT - 2;
@@ -51,20 +52,40 @@ module ebr_formal_tb
   // ==========================================================================
   // Reset release
   // ==========================================================================
-  // The block ignores its inputs for two edges after rst_ni rises, so the
-  // environment stays idle and the checks stay off until then.
-  logic [1:0] release_q;
+  // The block ignores its inputs for two edges after rst_ni rises. The next
+  // cycle writes the control register, and the environment and the checks
+  // start in the cycle after that.
+  logic [2:0] release_q;
+  logic       configure;
   logic       active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= '0;
     end else begin
-      release_q <= {release_q[0], 1'b1};
+      release_q <= {release_q[1:0], 1'b1};
     end
   end
 
-  assign active = release_q[1];
+  assign configure = release_q[1] & ~release_q[2];
+  assign active    = release_q[2];
+
+  // ==========================================================================
+  // Register setup
+  // ==========================================================================
+  // The mispredict-under-mispredict event is raised inside the block, so
+  // early recovery could act with every event port idle. The setup write
+  // clears the early enable and every class enable to keep it out.
+  csr_request_t csr_request;
+
+  always_comb begin
+    csr_request = '0;
+    if (configure) begin
+      csr_request.valid   = 1'b1;
+      csr_request.write   = 1'b1;
+      csr_request.address = CONTROL_ADDRESS;
+    end
+  end
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -102,7 +123,7 @@ module ebr_formal_tb
     .ebr_core_kill_o     (kill),
     .ebr_fetch_redirect_o(redirect),
     .core_ebr_event_i    ('0),
-    .csr_ebr_request_i   ('0),
+    .csr_ebr_request_i   (csr_request),
     .ebr_csr_ready_o     (csr_ready),
     .ebr_csr_response_o  (csr_response)
   );
@@ -695,6 +716,328 @@ module ebr_formal_tb
     end
   end
 
+  // ==========================================================================
+  // Inductive invariants
+  // ==========================================================================
+  // Relations within the shadow model and between it and the block that
+  // hold in every reachable state after reset. Induction needs them on top
+  // of the properties, and each has a proof task of its own.
+  function automatic logic [TAG_INDEX_W:0] tag_offset(input tag_t first, input tag_t second);
+    return {second.wrap, second.index} - {first.wrap, first.index};
+  endfunction
+
+  function automatic pc_t target_of(input logic far);
+    return far ? TARGET_FAR : TARGET_NEAR;
+  endfunction
+
+  logic [TAG_INDEX_W:0]   tag_span;
+  logic [TAGS-1:0]        expected_wrap;
+  tag_mask_t              range_live;
+  logic                   invariant_reset;
+  logic                   invariant_idle;
+  logic                   invariant_setup;
+  logic                   invariant_tag_range;
+  logic                   invariant_rob_entries;
+  logic                   invariant_rob_tags;
+  logic                   invariant_rob_links;
+  logic                   invariant_rob_pairs;
+  logic                   invariant_rob_back;
+  logic                   invariant_result_age;
+  logic                   invariant_shadow_pipe;
+  logic                   invariant_queue;
+  logic                   invariant_records;
+  logic                   invariant_candidates;
+  logic                   invariant_progress;
+  logic                   invariant_kill;
+  logic                   invariant_log;
+
+  // Tag window
+  always_comb begin
+    tag_span = tag_offset(head_tag_q, next_tag_q);
+    for (int index = 0; index < TAGS; index++) begin
+      tag_t tag;
+      expected_wrap[index] = (TAG_INDEX_W'(index) >= head_tag_q.index) ? head_tag_q.wrap
+                                                                      : ~head_tag_q.wrap;
+      tag.wrap  = expected_wrap[index];
+      tag.index = TAG_INDEX_W'(index);
+      range_live[index] = tag_offset(head_tag_q, tag) < tag_span;
+    end
+
+    invariant_tag_range = (tag_span <= (TAG_INDEX_W + 1)'(TAGS)) && (live_q == range_live);
+    for (int index = 0; index < TAGS; index++) begin
+      if (live_q[index] && wrap_q[index] != expected_wrap[index]) begin
+        invariant_tag_range = 1'b0;
+      end
+    end
+  end
+
+  // Branches in ROB order carry consecutive tags from the head tag
+  // Written entry by entry and tag by tag with wrap-safe compares and no
+  // running count, so that each induction step compares neighbours only.
+  logic [ROB_ENTRIES-1:0] entry_in_window;
+  rob_t [ROB_ENTRIES-1:0] entry_rob;
+
+  always_comb begin
+    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+      entry_rob[entry].index = ROB_INDEX_W'(entry);
+      entry_rob[entry].wrap  = (ROB_INDEX_W'(entry) >= rob_head_q.index) ? rob_head_q.wrap
+                                                                         : ~rob_head_q.wrap;
+      entry_in_window[entry] = (ROB_INDEX_W + 2)'(rob_distance(rob_head_q, entry_rob[entry])) <
+                               rob_used;
+    end
+
+    // Every branch entry names a live tag, and that tag points back at it
+    invariant_rob_entries = (rob_used <= (ROB_INDEX_W + 2)'(ROB_ENTRIES)) &&
+                            ((TAG_INDEX_W + 1)'(live_count) == tag_span);
+    invariant_rob_back    = 1'b1;
+    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+      tag_t tag;
+      tag = entry_tag_q[entry];
+      if (entry_in_window[entry] && entry_branch_q[entry]) begin
+        if (!live_q[tag.index] || wrap_q[tag.index] != tag.wrap) begin
+          invariant_rob_entries = 1'b0;
+        end
+        if (tag_rob_q[tag.index] != entry_rob[entry]) begin
+          invariant_rob_back = 1'b0;
+        end
+      end
+    end
+
+    // Every live tag points at a branch entry that names it
+    invariant_rob_tags = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      tag_t tag;
+      rob_t entry;
+      tag.wrap  = wrap_q[index];
+      tag.index = TAG_INDEX_W'(index);
+      entry     = tag_rob_q[index];
+      if (live_q[index] &&
+          (entry != entry_rob[entry.index] || !entry_in_window[entry.index] ||
+           !entry_branch_q[entry.index] || entry_tag_q[entry.index] != tag)) begin
+        invariant_rob_tags = 1'b0;
+      end
+    end
+
+    // Tag order and ROB order agree for every pair of live tags
+    invariant_rob_pairs = 1'b1;
+    for (int first = 0; first < TAGS; first++) begin
+      for (int second = 0; second < TAGS; second++) begin
+        tag_t first_tag;
+        tag_t second_tag;
+        first_tag.wrap   = wrap_q[first];
+        first_tag.index  = TAG_INDEX_W'(first);
+        second_tag.wrap  = wrap_q[second];
+        second_tag.index = TAG_INDEX_W'(second);
+        if (live_q[first] && live_q[second] &&
+            tag_older(first_tag, second_tag) != rob_older(tag_rob_q[first], tag_rob_q[second])) begin
+          invariant_rob_pairs = 1'b0;
+        end
+      end
+    end
+
+    // The tag before a live tag is live and older, with no branch between,
+    // and no branch comes before the head tag
+    invariant_rob_links = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      tag_t                   tag;
+      logic [TAG_INDEX_W-1:0] previous;
+      tag.wrap  = wrap_q[index];
+      tag.index = TAG_INDEX_W'(index);
+      previous  = TAG_INDEX_W'(index) - 1'b1;
+      if (live_q[index]) begin
+        if (tag != head_tag_q) begin
+          if (!live_q[previous] || !rob_older(tag_rob_q[previous], tag_rob_q[index])) begin
+            invariant_rob_links = 1'b0;
+          end
+          for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+            if (entry_in_window[entry] && entry_branch_q[entry] &&
+                rob_older(tag_rob_q[previous], entry_rob[entry]) &&
+                rob_older(entry_rob[entry], tag_rob_q[index])) begin
+              invariant_rob_links = 1'b0;
+            end
+          end
+        end else begin
+          for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+            if (entry_in_window[entry] && entry_branch_q[entry] &&
+                rob_older(entry_rob[entry], tag_rob_q[index])) begin
+              invariant_rob_links = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Results and the shadow R2 stage
+  always_comb begin
+    invariant_result_age  = 1'b1;
+    invariant_shadow_pipe = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      if (resulted_q[index] != (result_age_q[index] != 2'd0)) begin
+        invariant_result_age = 1'b0;
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (mispredict_q[port] && live_q[mispredict_tag_q[port].index] &&
+          (wrap_q[mispredict_tag_q[port].index] != mispredict_tag_q[port].wrap ||
+           result_age_q[mispredict_tag_q[port].index] != 2'd1)) begin
+        invariant_shadow_pipe = 1'b0;
+      end
+    end
+    if (mispredict_q == '1 && mispredict_tag_q[0].index == mispredict_tag_q[1].index) begin
+      invariant_shadow_pipe = 1'b0;
+    end
+  end
+
+  // Idle until the environment starts
+  always_comb begin
+    invariant_idle = active || (live_q == '0 && resulted_q == '0 && squashed_q == '0 &&
+                                killed_q == '0 && killed_before_q == '0 && !flush_q &&
+                                mispredict_q == '0 && !expected_kill_q && !pending_restore_q &&
+                                head_tag_q == '0 && next_tag_q == '0 && recovery_tag_q == '0 &&
+                                rob_head_q == '0 && rob_tail_q == '0 && commit_wait_q == '0);
+  end
+
+  // Block state against the shadow model
+  always_comb begin
+    invariant_reset = (u_dut.u_reset_sync.sync_q == release_q[1:0]) &&
+                      (!release_q[2] || release_q[1]) && (!release_q[1] || release_q[0]);
+
+    invariant_setup = !active || (!u_dut.csr_config_q.early_enable &&
+                                  u_dut.csr_config_q.class_enable == '0);
+
+    invariant_queue = (u_dut.u_boq.live_q == live_q) &&
+                      (u_dut.u_boq.head_q == head_tag_q) &&
+                      (u_dut.u_boq.tail_q == next_tag_q) &&
+                      (u_dut.u_boq.free_tags_q == TAG_COUNT_W'(TAGS) - live_count);
+
+    invariant_records = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      if (live_q[index] &&
+          (u_dut.u_boq.record_q[index].current_taken != current_taken_q[index] ||
+           u_dut.u_boq.record_q[index].current_target != target_of(current_far_q[index]) ||
+           u_dut.u_boq.record_q[index].rob != tag_rob_q[index] ||
+           u_dut.u_boq.state_q[index] != (resulted_q[index] ? STATE_RESOLVED
+                                                            : STATE_UNRESOLVED))) begin
+        invariant_records = 1'b0;
+      end
+    end
+
+    invariant_candidates = u_dut.u_resolve.candidate_valid_q == mispredict_q;
+    for (int port = 0; port < PORTS; port++) begin
+      if (mispredict_q[port] &&
+          (u_dut.u_resolve.candidate_q[port].tag != mispredict_tag_q[port] ||
+           u_dut.u_resolve.candidate_q[port].taken != mispredict_taken_q[port] ||
+           u_dut.u_resolve.candidate_q[port].target != target_of(mispredict_far_q[port]) ||
+           (live_q[mispredict_tag_q[port].index] &&
+            u_dut.u_resolve.candidate_q[port].rob != tag_rob_q[mispredict_tag_q[port].index]))) begin
+        invariant_candidates = 1'b0;
+      end
+    end
+
+    invariant_progress = (u_dut.u_resolve.progress_tag_q == recovery_tag_q) &&
+                         (!u_dut.walker_block_q || u_dut.u_resolve.progress_valid_q);
+
+    invariant_kill = (u_dut.resolve_kill_q.valid == expected_kill_q) &&
+                     (u_dut.resolve_kill_q.tag == expected_tag_q) &&
+                     (u_dut.resolve_kill_q.rob == expected_rob_q) &&
+                     (u_dut.resolve_kill_q.squash_mask == expected_mask_q) &&
+                     !u_dut.resolve_kill_q.early &&
+                     (u_dut.frontend_redirect_q.valid == expected_kill_q);
+  end
+
+  // Rename log entries inside the ROB window
+  logic [ROB_ENTRIES-1:0] log_entry_ok;
+
+  for (genvar entry = 0; entry < ROB_ENTRIES; entry++) begin : g_log_entry
+    log_entry_t logged;
+    rob_t       position;
+
+    assign logged = u_dut.u_walker.u_rename_log.g_bank[entry % WIDTH].rows_q[entry / WIDTH];
+
+    always_comb begin
+      position = rob_head_q;
+      position.index = ROB_INDEX_W'(entry);
+      if (ROB_INDEX_W'(entry) < rob_head_q.index) begin
+        position.wrap = ~rob_head_q.wrap;
+      end
+      log_entry_ok[entry] = 1'b1;
+      if (rob_distance(rob_head_q, position) < (ROB_INDEX_W + 1)'(rob_used)) begin
+        log_entry_ok[entry] = (logged.branch == entry_branch_q[entry]);
+      end
+    end
+  end
+
+  assign invariant_log = (u_dut.u_walker.u_rename_log.log_walker_rob_head_q == rob_head_q) &&
+                         (log_entry_ok == '1);
+
+  // ==========================================================================
+  // Lemmas
+  // ==========================================================================
+  // The early candidate and the walker's block are cut free in the property
+  // tasks, which assume these two facts instead. The lemma task proves them
+  // on the whole block.
+  logic lemma_early_idle;
+  logic lemma_block_progress;
+
+  assign lemma_early_idle     = !u_dut.early_resolve_candidate_q.valid;
+  assign lemma_block_progress = !u_dut.walker_block_q || u_dut.u_resolve.progress_valid_q;
+
+  // Invariant split
+  // Each proof task asserts one invariant, or one property, and assumes that
+  // every invariant held in the cycle before. With every task passing, the
+  // invariants together are inductive, which keeps each solver call small.
+  localparam int unsigned INVARIANTS = 17;
+
+  logic [INVARIANTS-1:0] invariant_now;
+  logic [INVARIANTS-1:0] invariant_held_q;
+
+  assign invariant_now = {invariant_rob_back,   invariant_rob_pairs,   invariant_log,
+                          invariant_kill,       invariant_progress,    invariant_candidates,
+                          invariant_records,    invariant_queue,       invariant_shadow_pipe,
+                          invariant_result_age, invariant_rob_links,   invariant_rob_tags,
+                          invariant_rob_entries, invariant_tag_range,  invariant_setup,
+                          invariant_idle,       invariant_reset};
+
+  always_ff @(posedge clk_i) begin
+    invariant_held_q <= invariant_now | {INVARIANTS{!rst_ni}};
+  end
+
+  // ==========================================================================
+  // Depth witness
+  // ==========================================================================
+  // Counts how often tag index 0 is handed out with a new wrap bit, so two
+  // counts mean the tags went round twice.
+  logic [1:0] tag_wraps_q;
+  logic       zero_wrap_q;
+  logic       zero_allocated;
+  logic       zero_wrap;
+  logic       walk_replaying;
+
+  always_comb begin
+    zero_allocated = 1'b0;
+    zero_wrap      = 1'b0;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      if (rename_group.slot[slot].valid && rename_group.slot[slot].branch &&
+          slot_tag[slot].index == '0) begin
+        zero_allocated = 1'b1;
+        zero_wrap      = slot_tag[slot].wrap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wraps_q <= '0;
+      zero_wrap_q <= 1'b0;
+    end else if (zero_allocated && zero_wrap != zero_wrap_q && tag_wraps_q != '1) begin
+      tag_wraps_q <= tag_wraps_q + 2'd1;
+      zero_wrap_q <= zero_wrap;
+    end
+  end
+
+  assign walk_replaying = u_dut.u_walker.state_q == 2'd2;
+
 `ifndef EBR_FORMAL_SIM
   // ==========================================================================
   // Environment rules
@@ -714,6 +1057,67 @@ module ebr_formal_tb
   // ==========================================================================
   // Proof obligations
   // ==========================================================================
+`ifdef EBR_PROPERTY_LEMMAS
+  always_comb begin
+    if (rst_ni) begin
+      assert (invariant_reset);
+      assert (invariant_setup);
+    end
+    assert (lemma_early_idle);
+    assert (lemma_block_progress);
+  end
+`else
+  always_comb begin
+    assume (lemma_early_idle);
+    assume (lemma_block_progress);
+  end
+`endif
+
+`ifdef EBR_PROPERTY_FILTER
+  // While the walker blocks rename the tail sits right after the recovery in
+  // progress, so no live port candidate is younger than that recovery and
+  // the in-progress filter of the arbiter never removes one.
+  logic filter_tail;
+  logic filter_idle;
+
+  always_comb begin
+    filter_tail = !u_dut.walker_block_q ||
+                  u_dut.u_boq.tail_q == tag_add(u_dut.u_resolve.progress_tag_q, TAG_COUNT_W'(1));
+    filter_idle = 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      if (u_dut.walker_block_q && u_dut.u_resolve.progress_valid_q &&
+          u_dut.u_resolve.candidate_valid_q[port] &&
+          u_dut.boq_live_q[u_dut.u_resolve.candidate_q[port].tag.index] &&
+          tag_older(u_dut.u_resolve.progress_tag_q, u_dut.u_resolve.candidate_q[port].tag)) begin
+        filter_idle = 1'b0;
+      end
+    end
+    if (rst_ni) begin
+      assert (filter_tail);
+      assert (filter_idle);
+    end
+  end
+`endif
+
+`ifdef EBR_COVER_WRAPS
+  always_comb begin
+    if (active) begin
+      cover (tag_wraps_q == 2'd2 && walk_replaying);
+    end
+  end
+`endif
+
+`ifdef EBR_INVARIANTS
+  always_comb begin
+    assume (invariant_held_q == '1);
+`ifdef EBR_INVARIANT_SELECT
+    if (rst_ni) begin
+      assert (invariant_now[`EBR_INVARIANT_SELECT]);
+    end
+`endif
+  end
+`endif
+
   always_comb begin
     if (active) begin
 `ifdef EBR_PROPERTY_OLDEST
@@ -794,6 +1198,17 @@ module ebr_formal_tb
     active && pending_restore_q |-> pending_age_q <= RESTORE_AGE_W'(RESTORE_AGE_MAX));
   progress_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active && flush |=> restore.valid);
+
+  // ==========================================================================
+  // Invariants and lemmas in simulation
+  // ==========================================================================
+  lemma_early: assert property (@(posedge clk_i) disable iff (!rst_ni) lemma_early_idle);
+  lemma_block: assert property (@(posedge clk_i) disable iff (!rst_ni) lemma_block_progress);
+
+  for (genvar number = 0; number < INVARIANTS; number++) begin : g_invariant
+    invariant_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      invariant_now[number]);
+  end
 `endif
 
 endmodule : ebr_formal_tb

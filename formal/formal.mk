@@ -6,13 +6,16 @@
 # Settings
 # ------------------------------------------------------------------------------
 FORMAL_DIR        ?= $(BUILD_DIR)/formal
-FORMAL_TASKS      ?= oldest squash reuse restore progress
+FORMAL_TASKS      ?= lemmas inv_reset inv_idle inv_setup inv_tag_range inv_rob_entries \
+                     inv_rob_tags inv_rob_links inv_rob_pairs inv_rob_back inv_result_age \
+                     inv_shadow_pipe inv_queue inv_records inv_candidates inv_progress \
+                     inv_kill inv_log oldest squash reuse filter restore progress wraps
 FORMAL_JOBS       ?= 2
 FORMAL_SIM_SEEDS  ?= 1 2 3 4
 FORMAL_SIM_CYCLES ?= 20000
 
 FORMAL_SIM_SOURCES := -f rtl/formal.f +define+EBR_FORMAL_SIM +define+EBR_FORMAL_FAIR \
-                      formal/ebr_formal_tb.sv formal/ebr_formal_sim.sv
+                      $(filter-out +define+%,$(CHECKERS)) formal/ebr_formal_tb.sv formal/ebr_formal_sim.sv
 
 # The simulator command comes from the tool include with its fields filled in.
 # The fetch model's C source belongs to the top-level testbench only.
@@ -38,3 +41,4 @@ formal-sim:
 	$(if $(SIM_RUN),,$(error formal-sim needs the simulator command SIM_RUN))
 	mkdir -p $(FORMAL_DIR)/sim
 	$(foreach seed,$(FORMAL_SIM_SEEDS),$(call formal_sim_command,$(seed)) &&) true
+
