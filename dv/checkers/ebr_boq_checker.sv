@@ -297,6 +297,14 @@ module ebr_boq_checker
     rob_flush |=> boq_live_q == '0 && boq_head_q == boq_tail_q &&
                   int'(boq_free_tags_q) == TAGS);
 
+  // ==========================================================================
+  // Proof invariants
+  // ==========================================================================
+  // The free count follows from the head and tail alone, which the proofs
+  // use instead of a count of the live bits.
+  a_free_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(boq_free_tags_q) + int'(tag_distance(boq_head_q, boq_tail_q)) == TAGS);
+
 endmodule : ebr_boq_checker
 
 bind ebr_boq ebr_boq_checker u_checker (.*);

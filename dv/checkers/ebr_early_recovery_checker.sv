@@ -185,6 +185,17 @@ module ebr_early_recovery_checker
     untrained_free
   );
 
+  // ==========================================================================
+  // Proof lemmas
+  // ==========================================================================
+  // The formal harness clears the early enable and relies on this to cut the
+  // candidate free. A lookup carries the enable of its E1 cycle, so the
+  // candidate is idle two cycles after a cycle with the enable clear.
+  a_candidate_idle_when_disabled : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !csr_early_config_q.early_enable |-> ##2 !early_resolve_candidate_q.valid
+  );
+
 endmodule : ebr_early_recovery_checker
 
 bind ebr_early_recovery ebr_early_recovery_checker u_early_recovery_checker (

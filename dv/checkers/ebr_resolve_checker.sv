@@ -356,6 +356,16 @@ module ebr_resolve_checker
     rob_flush |=> !resolve_kill_q.valid
   );
 
+  // ==========================================================================
+  // Proof lemmas
+  // ==========================================================================
+  // The formal harness cuts the walker's block free and assumes this. The
+  // register is read through the bound instance's parent scope.
+  a_block_has_progress : assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    walker_block_q |-> ebr_resolve.progress_valid_q
+  );
+
 endmodule : ebr_resolve_checker
 
 bind ebr_resolve ebr_resolve_checker u_resolve_checker (
