@@ -78,6 +78,7 @@ help:
 	@echo "make synth    synthesis and timing of the large build"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "make formal   proofs on the formal build and their simulation run"
+	@echo "make mutant-proofs  equivalence proofs of mutant rows"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: $(addprefix lint-,$(BUILDS))

@@ -26,7 +26,7 @@ formal_sim_command = $(subst {sources},$(FORMAL_SIM_SOURCES),$(subst {top},ebr_f
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-proofs formal-sim mutant-proofs
 
 formal: formal-proofs formal-sim
 
@@ -42,3 +42,10 @@ formal-sim:
 	mkdir -p $(FORMAL_DIR)/sim
 	$(foreach seed,$(FORMAL_SIM_SEEDS),$(call formal_sim_command,$(seed)) &&) true
 
+# Mutant rows proved equal to the design, each on a mutated copy of its
+# files in the build folder
+mutant-proofs:
+	$(PYTHON) formal/mutants/prepare.py --row 13 --out $(FORMAL_DIR)/mutants/row13 \
+	  --files rtl/common/ebr_ram_1rw.sv rtl/early/ebr_early_recovery.sv \
+	  --rename ebr_ram_1rw ebr_early_recovery --proof formal/mutants/ebr_ram_mutant.sby
+	cd $(FORMAL_DIR)/mutants/row13 && sby -f ebr_ram_mutant.sby
