@@ -21,13 +21,23 @@ ebr_top and holds three parts:
   specification, which predicts tags, the live set, the kill winner, the
   squash mask and the restore map,
 * the properties, which compare the shadow model with the block's outputs
-  and with the live bits of the branch order queue (``boq_live_q``).
+  and with the live bits of the branch order queue.
 
-Reset is held low in the first step and high after it. The environment is
-idle and the checks are off until two edges after reset rises, as the
-interface specification (section 6) requires. The event and register ports
-are tied to zero. Branch PCs and targets take one of two values, which is
-enough for every kind of mispredict.
+Reset is held low in the first step and high after it. The block ignores
+its inputs for two edges after reset rises. In the next cycle the harness
+writes zero to the control register (section 6 of the interface
+specification), which clears the early enable and every class enable. The
+environment and the checks start in the cycle after that, so reset and
+setup take steps 0 to 3 of a proof. The event ports and the rest of the
+register port are tied to zero. Branch PCs and targets take one of two
+values, which is enough for every kind of mispredict.
+
+The setup write is needed because the mispredict-under-mispredict event is
+raised inside the block. With the early enable at its reset value, three
+acted-on mispredicts under one unresolved branch can train the distance
+table and start an early recovery with every event port idle, and the
+shadow model does not model early recovery. This reachability was found by
+reading the collector and early-recovery RTL. No trace of it was produced.
 
 2. Environment
 ==============
@@ -51,6 +61,8 @@ Flush                       any cycle, ``flush_head`` is the ROB head after the 
 Resolution                  at most one result per tag per cycle and one per branch,
                             only for live tags, for tags killed in the two previous
                             cycles, or for tags flushed in the previous cycle
+Register port               one write of zero to the control register in the setup
+                            cycle, idle otherwise
 =========================== ===========================================================
 
 The progress property adds two fairness rules, enabled by
@@ -80,67 +92,183 @@ next tag where it was before a group of the same cycle.
 =============
 
 The table lists the five properties. Each is a task of
-``formal/ebr_formal.sby`` and is run with the command in the last column
-from the repository root.
+``formal/ebr_formal.sby``. ``make formal-proofs FORMAL_TASKS=<task>`` runs
+one of them, and the unbounded ones also need the lemma and invariant tasks
+of section 5 to pass.
 
-=== ======================================= ================= ============ ================ ==================== =======================================
-No. Property                                Checks            Engine       Depth            Assumptions          Command
-=== ======================================= ================= ============ ================ ==================== =======================================
-1   The kill acts on the oldest reported    kill valid, tag,  abc bmc3     12 steps         section 2            ``make formal-proofs FORMAL_TASKS=oldest``
-    mispredict that is still live           ROB index, early
+=== ======================================= ================= ================ ============= ==========
+No. Property                                Checks            Engine           Depth         Task
+=== ======================================= ================= ================ ============= ==========
+1   The kill acts on the oldest reported    kill valid, tag,  smtbmc yices,    unbounded     oldest
+    mispredict that is still live           ROB index, early  1-step induction
                                             flag, redirect
-2   No squashed tag survives a kill or      ``free_tags``,    abc bmc3     11 steps         section 2            ``make formal-proofs FORMAL_TASKS=squash``
-    flush                                   live bits,
+2   No squashed tag survives a kill or      ``free_tags``,    smtbmc yices,    unbounded     squash
+    flush                                   live bits,        1-step induction
                                             squash mask
-3   No live tag is handed out again         ``next_tag``,     abc bmc3     12 steps         section 2            ``make formal-proofs FORMAL_TASKS=reuse``
-                                            tags of each
+3   No live tag is handed out again         ``next_tag``,     smtbmc yices,    unbounded     reuse
+                                            tags of each      1-step induction
                                             group
-4   The restore carries the map and         restore pulse     abc bmc3     8 steps          section 2            ``make formal-proofs FORMAL_TASKS=restore``
-    free-list head right after the          expected, map,
+4   The restore carries the map and         restore pulse     smtbmc yices,    9 steps       restore
+    free-list head right after the          expected, map,    BMC
     winner's slot, or the committed ones    free-list head
     after a flush
-5   Every tag leaves the queue within       life of each      abc pdr      unbounded        section 2 and the    ``make formal-proofs FORMAL_TASKS=progress``
-    ``LIFE_BOUND`` = 20 cycles, every       live bit, restore                               fairness rules
-    restore comes no later than             age, flush
+5   Every tag leaves the queue within       life of each      smtbmc yices,    9 steps       progress
+    ``LIFE_BOUND`` = 20 cycles, every       live bit, restore BMC, fairness
+    restore comes no later than             age, flush        rules
     *t* + ``RESTORE_LIMIT``, and a flush    restore
     restores in *f+1*
-=== ======================================= ================= ============ ================ ==================== =======================================
+=== ======================================= ================= ================ ============= ==========
 
-Reset takes steps 0 to 2 of a bounded run, so a depth of *d* steps covers
-*d* - 3 cycles of traffic. Eight steps hold a group, its result, the kill
-and a restore from a checkpoint. Eleven and twelve steps add a second
-mispredict during the walk. None of the depths reaches tag wraparound, which
-only the simulation run covers. The depths are what the solver decided in
-about five minutes per task, because the time per step grows about fourfold
-from step 9 on. The unbounded task stops after 900 seconds and then counts as
-undecided.
+Properties 1 to 3 hold in every reachable state of the harness. Properties
+4 and 5 are bounded at 9 steps, which leave 5 cycles of traffic after reset
+and setup. These hold a group, its result, the kill and a restore from the
+branch's own checkpoint, or a flush and its restore, but no replay of the
+rename log and no tag wraparound. The
+``wraps`` task covers two full tag wraparounds with a walk in progress and
+first reaches them at step 16. A tenth step of the property 4 BMC did not
+finish in two minutes, so a depth of 17 was out of reach. A tag cannot
+exceed ``LIFE_BOUND`` within 9 steps, so the bounded run of property 5
+checks only the restore age and the flush restore. The tag-life bound has
+held in simulation only.
 
-5. Simulation
+5. Proof structure
+==================
+
+5.1 Lemmas and cut points
+-------------------------
+
+The ``lemmas`` task proves two facts on the whole block by 4-step
+induction: the early candidate (``early_resolve_candidate_q.valid``) stays
+low after the setup write, and the walker's block is high only while the
+resolution arbiter holds a recovery in progress. Every other task assumes
+both. The order, squash, reuse and invariant tasks also cut the early
+candidate and the walker's block free, so that the early-recovery unit, the
+event collector, the walker and the checkpoint store drop out of their
+models. The cut block is a free input under the lemma, which covers every
+sequence the walker can produce.
+
+5.2 Invariant split
+-------------------
+
+Each invariant task asserts one invariant of section 5.3 in one step of
+induction and assumes that every invariant held in the cycle before. Each
+property task does the same for its property. Because every invariant holds
+after reset and each one follows from all of them one cycle earlier, their
+conjunction is inductive and holds in every reachable state. One task per
+invariant keeps each solver call to seconds or minutes, where one task
+asserting all of them together had not finished after 15 minutes.
+
+5.3 Invariants
+--------------
+
+The table lists the invariants. Each is also a concurrent assertion of the
+harness under ``EBR_FORMAL_SIM`` (``g_invariant``), so ``make formal-sim``
+checks it on every cycle. Those that hold for the block alone are also
+written in the bound checker of their unit, named in the last column.
+
+=================== ================================================================ ===========================
+Task                Invariant                                                        Bound checker
+=================== ================================================================ ===========================
+inv_reset           the block's reset synchronizer matches the harness release
+                    stages
+inv_idle            before the environment starts, the shadow model is at its
+                    reset values
+inv_setup           once started, the early enable and every class enable are
+                    clear
+inv_tag_range       the shadow live set is the range from the head tag to the next
+                    tag, at most 8 long, and each live tag's wrap bit follows the
+                    head tag
+inv_rob_entries     every branch entry in the ROB window names a live tag with the
+                    same wrap bit, and the live count equals the tag range
+inv_rob_back        the ROB index recorded for that tag is the entry itself
+inv_rob_tags        every live tag points at a branch entry in the window that
+                    names it
+inv_rob_links       the tag before a live tag is live and older in the ROB with no
+                    branch between, and no branch lies before the head tag's entry
+inv_rob_pairs       tag order and ROB order agree for every pair of live tags
+inv_result_age      a tag has a result exactly when its result age is not zero
+inv_shadow_pipe     a shadow R2 mispredict whose tag is live has that tag's wrap
+                    bit and a result age of 1, and two ports never hold one tag
+inv_queue           the queue's live bits, head, tail and free count equal the      ``a_free_span``, boq
+                    shadow's
+inv_records         each live tag's current direction, target and ROB index, and
+                    its resolved state, equal the shadow's
+inv_candidates      the arbiter's R2 registers hold the shadow's mispredicts, with
+                    the same tag, direction, target and, for a live tag, ROB index
+inv_progress        the tag of the recovery in progress equals the shadow's, and    ``a_block_has_progress``,
+                    the block is high only with a recovery in progress               resolve
+inv_kill            the kill register and the redirect valid equal the shadow's
+                    expected kill
+inv_log             the rename log's ROB head equals the shadow's, and each entry
+                    in the window has the shadow's branch flag
+lemmas              the early candidate stays idle after the setup write, and the   ``a_candidate_idle_when_
+                    block implies a recovery in progress                             disabled``, early recovery
+=================== ================================================================ ===========================
+
+No invariant names a signal of the early-candidate leaf of the R2 select or
+of the oldest-unresolved search of the branch order queue.
+
+6. Simulation
 =============
 
 The same properties are written as concurrent assertions in the harness
 under ``EBR_FORMAL_SIM``. ``formal/ebr_formal_sim.sv`` drives the choice
 inputs with random values, with fairness on, and fails a run that saw no
 kill, restore or flush. ``make formal-sim`` runs it on the simulator for the
-seeds in ``FORMAL_SIM_SEEDS`` (20,000 cycles each), and the harness also
-builds and runs under Verilator.
+seeds in ``FORMAL_SIM_SEEDS`` (20,000 cycles each) with every bound checker
+of ``dv/checkers`` compiled in, and the harness also builds and runs under
+Verilator.
 
-6. Results
+7. Mutant proofs
+================
+
+``make mutant-proofs`` proves mutant rows of ``dv/mutants/mutants.csv``
+equal to the design. For each row it copies the changed file and its unit
+into the build folder, applies the row, renames the copied modules and runs
+a miter of the two units on the same inputs.
+
+Row 13 holds the read enable of ``ebr_ram_1rw`` high. The miter
+(``formal/mutants/ebr_ram_mutant_miter.sv``) runs ebr_early_recovery and
+its mutated copy on free inputs from equal start states and proves by
+2-step induction that every output is equal. Its invariant is that all
+registers match, except the two table read registers, which match after a
+lookup. The proof covers the flop tables of the formal build. The macro
+tables of the large build were not proved.
+
+Row 25 inverts the flush condition of the recovery-in-progress register of
+ebr_resolve, so the register never leaves zero and the filter against the
+recovery in progress never acts. The ``filter`` task of ``make formal``
+proves in 1-step induction that, while the walker blocks rename, the queue
+tail sits right after the recovery in progress, so the filter never removes
+a live port candidate in the original design. The register has no other
+use, and the harness keeps the early candidate idle, so the mutant behaves
+like the design in this harness. This covers the formal build with early
+recovery off. No two-copy miter was run for row 25, and its filter on the
+early candidate was not covered.
+
+8. Results
 ==========
 
-The table gives the results of the last run.
+The table gives the results of the last run of ``make formal`` with
+``FORMAL_JOBS`` = 2 and of ``make mutant-proofs``.
 
-=== ============================================ ==========================================
-No. Proof                                        Simulation, 4 seeds x 20,000 cycles
-=== ============================================ ==========================================
-1   pass, no failure within 12 steps             pass
-2   pass, no failure within 11 steps             pass
-3   pass, no failure within 12 steps             pass
-4   pass, no failure within 8 steps              pass
-5   undecided at 900 s (frame 14), a failure     pass
-=== ============================================ ==========================================
+=================================== ==========================================
+Task                                Result
+=================================== ==========================================
+lemmas                              pass, 4-step induction
+inv_* (17 tasks)                    pass, 1-step induction
+oldest, squash, reuse               pass, 1-step induction (unbounded)
+filter                              pass, 1-step induction
+restore                             pass, no failure within 9 steps
+progress                            pass, no failure within 9 steps
+wraps                               cover reached at step 16
+formal-sim, 4 seeds x 20,000 cycles pass
+mutant-proofs, row 13               pass, 2-step induction
+=================================== ==========================================
 
-``make formal`` runs the proofs and the simulation and fails on any failed,
-undecided or timed-out task. It is not part of CI. It fails at present,
-because property 5 is undecided. The bound on tag life has held in
-simulation only, where it was checked on every cycle of every seed.
+``make formal`` took 7 min 31 s of wall time on two solver processes, of
+which the simulation run took under half a minute. The three ROB-order
+invariant tasks take 1.5 to 3 minutes each, and ``make mutant-proofs`` takes
+about 15 seconds. Every task has a timeout of 600 seconds, and ``make
+formal`` fails on any failed, undecided or timed-out task. It is not part
+of CI.
