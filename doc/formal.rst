@@ -266,8 +266,8 @@ formal-sim, 4 seeds x 20,000 cycles pass
 mutant-proofs, row 13               pass, 2-step induction
 =================================== ==========================================
 
-``make formal`` took 7 min 31 s of wall time on two solver processes, of
-which the simulation run took under half a minute. The three ROB-order
+``make formal`` took 7 min 31 s and 8 min 16 s of wall time in two runs on
+two solver processes, of which the simulation run took under half a minute. The three ROB-order
 invariant tasks take 1.5 to 3 minutes each, and ``make mutant-proofs`` takes
 about 15 seconds. Every task has a timeout of 600 seconds, and ``make
 formal`` fails on any failed, undecided or timed-out task. It is not part
