@@ -87,6 +87,7 @@ help:
 	@echo "make gate     gate-level test and reset run of the large build"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "make formal   proofs on the formal build and their simulation run"
+	@echo "make mutant-proofs  equivalence proofs of mutant rows"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS))

@@ -300,6 +300,7 @@ module ebr_boq_checker
 
   // ==========================================================================
   // Oldest unresolved branch
+  // ===================================================================
   // ==========================================================================
   // Walked from the head over the shadow state, or the first branch of the
   // group when nothing is pending, and compared one cycle later
@@ -347,6 +348,13 @@ module ebr_boq_checker
 
   a_oldest_after_reset: assert property (@(posedge clk_i)
     $rose(rst_ni) |-> !boq_oldest_unresolved_q.valid);
+=======
+  // Proof invariants
+  // ==========================================================================
+  // The free count follows from the head and tail alone, which the proofs
+  // use instead of a count of the live bits.
+  a_free_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(boq_free_tags_q) + int'(tag_distance(boq_head_q, boq_tail_q)) == TAGS);
 
 endmodule : ebr_boq_checker
 
