@@ -300,7 +300,6 @@ module ebr_boq_checker
 
   // ==========================================================================
   // Oldest unresolved branch
-  // ===================================================================
   // ==========================================================================
   // Walked from the head over the shadow state, or the first branch of the
   // group when nothing is pending, and compared one cycle later
@@ -348,7 +347,9 @@ module ebr_boq_checker
 
   a_oldest_after_reset: assert property (@(posedge clk_i)
     $rose(rst_ni) |-> !boq_oldest_unresolved_q.valid);
-=======
+
+
+  // ==========================================================================
   // Proof invariants
   // ==========================================================================
   // The free count follows from the head and tail alone, which the proofs
