@@ -273,22 +273,31 @@ module ebr_resolve
   // ==========================================================================
   // R2: squash mask
   // ==========================================================================
-  tag_mask_t squash_mask_r2;
-  logic      range_split_r2;
-  logic      from_head;
-  logic      to_winner;
+  tag_mask_t              squash_mask_r2;
+  tag_mask_t [LEAVES-1:0] leaf_squash_mask_r2;
 
   // Every index outside the circular range from the head to the winner is
   // squashed, including free indices that rename may fill in this cycle.
-  always_comb begin
-    range_split_r2 = winner_tag_r2.index < boq_head_q.index;
-    from_head      = 1'b0;
-    to_winner      = 1'b0;
+  // Each leaf forms its mask from its own registered tag beside the select,
+  // so only the one-hot pick follows the select.
+  function automatic tag_mask_t squash_outside(input logic [TAG_INDEX_W-1:0] winner,
+                                               input logic [TAG_INDEX_W-1:0] head);
+    logic range_split;
+    logic from_head;
+    logic to_winner;
+    range_split = winner < head;
     for (int index = 0; index < TAGS; index++) begin
-      from_head = TAG_INDEX_W'(index) >= boq_head_q.index;
-      to_winner = TAG_INDEX_W'(index) <= winner_tag_r2.index;
-      squash_mask_r2[index] = range_split_r2 ? ~(from_head | to_winner)
-                                             : ~(from_head & to_winner);
+      from_head = TAG_INDEX_W'(index) >= head;
+      to_winner = TAG_INDEX_W'(index) <= winner;
+      squash_outside[index] = range_split ? ~(from_head | to_winner) : ~(from_head & to_winner);
+    end
+  endfunction
+
+  always_comb begin
+    squash_mask_r2 = '0;
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      leaf_squash_mask_r2[leaf] = squash_outside(leaf_r2[leaf].tag.index, boq_head_q.index);
+      squash_mask_r2 |= leaf_squash_mask_r2[leaf] & {TAGS{winner_onehot_r2[leaf]}};
     end
   end
 
