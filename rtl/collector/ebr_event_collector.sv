@@ -161,6 +161,23 @@ module ebr_event_collector
   logic [EVENT_SOURCES-1:0] kept_e1;
   logic [EVENT_SOURCES-1:0] left_e1;
 
+  // The 64-bit limit compare is built as a tree of (less, equal) pairs,
+  // because synthesis otherwise chains it from bit to bit on the port path.
+  function automatic logic address_below(input logic [ADDRESS_W-1:0] address,
+                                         input logic [ADDRESS_W-1:0] limit);
+    logic [ADDRESS_W-1:0] less;
+    logic [ADDRESS_W-1:0] equal;
+    less  = ~address & limit;
+    equal = ~(address ^ limit);
+    for (int span = 1; span < ADDRESS_W; span *= 2) begin
+      for (int low = 0; low + span < ADDRESS_W; low += 2 * span) begin
+        less[low]  = less[low+span] | (equal[low+span] & less[low]);
+        equal[low] = equal[low+span] & equal[low];
+      end
+    end
+    return less[0];
+  endfunction
+
   always_comb begin
     for (int source = 0; source < EVENT_SOURCES; source++) begin
       class_accepted[source] = csr_collector_config_q.class_enable[source_e1[source].event_class];
@@ -171,8 +188,8 @@ module ebr_event_collector
 
       case (source_e1[source].event_class)
         EVENT_NULL_PAGE: begin
-          limit_accepted[source] = source_e1[source].address
-                                 < csr_collector_config_q.null_page_limit;
+          limit_accepted[source] = address_below(source_e1[source].address,
+                                                 csr_collector_config_q.null_page_limit);
         end
         EVENT_TLB_MISSES: begin
           limit_accepted[source] = source_e1[source].tlb_misses
