@@ -83,7 +83,13 @@ read_sdc $sdc_file
 # Synthesis
 # ------------------------------------------------------------------------------
 file mkdir $output_dir
-synthesize
+
+# The pass mark is the timing report, which times the netlist as written,
+# with no repair. Under the default balanced goal the tool spends spare time
+# on area against its own layout estimate, and small RTL changes then moved
+# the report's worst slack by over 100 ps either way, so the build asks for
+# speed. The clock and the port budgets stay those of the SDC.
+synthesize -goal speed
 
 write_netlist $output_dir/$top.v
 
@@ -223,8 +229,10 @@ puts [format "synth: %s worst setup slack %.1f ps" $top $design_slack]
 # Figure of the layout estimate, printed beside the timing report only. It
 # counts buffers and sizing that placement adds, so it is never the pass mark.
 set estimate_slack ""
+set estimate_period ""
 set channel [open $output_dir/estimate.rpt r]
 foreach line [split [read $channel] "\n"] {
+  regexp {^Module \S+: period ([0-9.]+),} $line -> estimate_period
   if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
     if {$estimate_slack eq "" || $slack < $estimate_slack} {
       set estimate_slack $slack
@@ -232,10 +240,13 @@ foreach line [split [read $channel] "\n"] {
   }
 }
 close $channel
-if {$estimate_slack eq ""} {
-  lappend failures "$top: the layout estimate has no timed path"
+# Built for speed, the estimate times its paths against the shortest
+# period it reaches, which is printed instead of a slack at the clock.
+if {$estimate_slack eq "" || $estimate_period eq ""} {
+  lappend failures "$top: the layout estimate has no period or no timed path"
 } else {
-  puts [format "synth: %s worst setup slack by the layout estimate %.1f ps" $top $estimate_slack]
+  puts [format "synth: %s period by the layout estimate %.1f ps, worst path slack %.1f ps at that period" \
+          $top $estimate_period $estimate_slack]
 }
 
 foreach failure $failures {
