@@ -40,11 +40,11 @@ module ebr_ram_mutant_miter
   rob_t             original_rob_e2;
   tag_t             original_tag_e2;
   early_candidate_t original_candidate_q;
-  logic             original_no_record_e2;
+  logic             original_no_record_q;
   rob_t             mutant_rob_e2;
   tag_t             mutant_tag_e2;
   early_candidate_t mutant_candidate_q;
-  logic             mutant_no_record_e2;
+  logic             mutant_no_record_q;
 
   ebr_early_recovery u_original (
     .clk_i                    (clk_i),
@@ -63,7 +63,7 @@ module ebr_ram_mutant_miter
     .resolve_early_marked_r1  (resolve_early_marked_r1),
     .rob_flush                (rob_flush),
     .early_resolve_candidate_q(original_candidate_q),
-    .early_csr_no_record_e2   (original_no_record_e2)
+    .early_csr_no_record_q    (original_no_record_q)
   );
 
   ebr_early_recovery_mutant u_mutant (
@@ -83,7 +83,7 @@ module ebr_ram_mutant_miter
     .resolve_early_marked_r1  (resolve_early_marked_r1),
     .rob_flush                (rob_flush),
     .early_resolve_candidate_q(mutant_candidate_q),
-    .early_csr_no_record_e2   (mutant_no_record_e2)
+    .early_csr_no_record_q    (mutant_no_record_q)
   );
 
   // ==========================================================================
@@ -95,14 +95,18 @@ module ebr_ram_mutant_miter
   logic same_read;
 
   always_comb begin
-    same_state = (u_original.candidate_valid_q == u_mutant.candidate_valid_q) &&
-                 (u_original.candidate_q       == u_mutant.candidate_q) &&
-                 (u_original.distance_valid_q  == u_mutant.distance_valid_q) &&
-                 (u_original.target_valid_q    == u_mutant.target_valid_q) &&
-                 (u_original.lookup_valid_e2_q == u_mutant.lookup_valid_e2_q) &&
-                 (u_original.lookup_e2_q       == u_mutant.lookup_e2_q) &&
-                 (u_original.record_state_q    == u_mutant.record_state_q) &&
-                 (u_original.record_q          == u_mutant.record_q);
+    same_state = (u_original.candidate_valid_q     == u_mutant.candidate_valid_q) &&
+                 (u_original.candidate_q           == u_mutant.candidate_q) &&
+                 (u_original.distance_valid_q      == u_mutant.distance_valid_q) &&
+                 (u_original.target_valid_q        == u_mutant.target_valid_q) &&
+                 (u_original.lookup_valid_e2_q     == u_mutant.lookup_valid_e2_q) &&
+                 (u_original.lookup_e2_q           == u_mutant.lookup_e2_q) &&
+                 (u_original.record_state_q        == u_mutant.record_state_q) &&
+                 (u_original.record_q              == u_mutant.record_q) &&
+                 (u_original.valid_update_q        == u_mutant.valid_update_q) &&
+                 (u_original.valid_update_target_q == u_mutant.valid_update_target_q) &&
+                 (u_original.valid_update_index_q  == u_mutant.valid_update_index_q) &&
+                 (u_original.early_csr_no_record_q == u_mutant.early_csr_no_record_q);
     for (int entry = 0; entry < DISTANCE_ENTRIES; entry++) begin
       if (u_original.u_distance_table.g_flops.memory_q[entry] !=
           u_mutant.u_distance_table.g_flops.memory_q[entry]) begin
@@ -118,7 +122,7 @@ module ebr_ram_mutant_miter
 
     same_read = !u_original.lookup_valid_e2_q ||
                 ((u_original.distance_read_e2 == u_mutant.distance_read_e2) &&
-                 (u_original.target_read_e2   == u_mutant.target_read_e2));
+                 (u_original.target_read_e2        == u_mutant.target_read_e2));
   end
 
   // ==========================================================================
@@ -138,7 +142,7 @@ module ebr_ram_mutant_miter
       assert (original_rob_e2       == mutant_rob_e2);
       assert (original_tag_e2       == mutant_tag_e2);
       assert (original_candidate_q  == mutant_candidate_q);
-      assert (original_no_record_e2 == mutant_no_record_e2);
+      assert (original_no_record_q == mutant_no_record_q);
     end
   end
 
