@@ -97,6 +97,10 @@ module ebr_formal_sim;
     restores = 0;
     flushes  = 0;
 
+    // Reset falls just after time zero, because a two-state start at zero has
+    // no falling edge to trigger the asynchronous reset.
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     draw();
     repeat (3) @(negedge clk);
