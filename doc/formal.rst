@@ -139,9 +139,9 @@ held in simulation only.
 
 The ``lemmas`` task proves two facts on the whole block by 4-step
 induction: the early candidate (``early_resolve_candidate_q.valid``) stays
-low after the setup write, and the walker's block is high only while the
-resolution arbiter holds a recovery in progress. Every other task assumes
-both. The order, squash, reuse and invariant tasks also cut the early
+low after the setup write, and while the walker's block is high the queue
+tail is the tag right after the one in the kill register. Every other task
+assumes both. The order, squash, reuse and invariant tasks also cut the early
 candidate and the walker's block free, so that the early-recovery unit, the
 event collector, the walker and the checkpoint store drop out of their
 models. The cut block is a free input under the lemma, which covers every
@@ -195,14 +195,16 @@ inv_records         each live tag's current direction, target and ROB index, and
                     its resolved state, equal the shadow's
 inv_candidates      the arbiter's R2 registers hold the shadow's mispredicts, with
                     the same tag, direction, target and, for a live tag, ROB index
-inv_progress        the tag of the recovery in progress equals the shadow's, and    ``a_block_has_progress``,
-                    the block is high only with a recovery in progress               resolve
+inv_progress        the shadow's tag of the recovery in progress equals the tag of
+                    the kill register
 inv_kill            the kill register and the redirect valid equal the shadow's
                     expected kill
 inv_log             the rename log's ROB head equals the shadow's, and each entry
                     in the window has the shadow's branch flag
 lemmas              the early candidate stays idle after the setup write, and the   ``a_candidate_idle_when_
-                    block implies a recovery in progress                             disabled``, early recovery
+                    block implies that the queue tail is one past the kill tag       disabled``, early recovery,
+                                                                                     ``a_block_tail_after_kill``,
+                                                                                     resolve
 =================== ================================================================ ===========================
 
 No invariant names a signal of the early-candidate leaf of the R2 select or
@@ -227,48 +229,45 @@ equal to the design. For each row it copies the changed file and its unit
 into the build folder, applies the row, renames the copied modules and runs
 a miter of the two units on the same inputs.
 
-Row 13 holds the read enable of ``ebr_ram_1rw`` high. The miter
-(``formal/mutants/ebr_ram_mutant_miter.sv``) runs ebr_early_recovery and
-its mutated copy on free inputs from equal start states and proves by
-2-step induction that every output is equal. Its invariant is that all
-registers match, except the two table read registers, which match after a
-lookup. The proof covers the flop tables of the formal build. The macro
+Row 13 holds the read enable of ``ebr_ram_1rw`` high, so the flop tables
+load their read address in every cycle and not only in a read cycle. The
+miter (``formal/mutants/ebr_ram_mutant_miter.sv``) runs ebr_early_recovery
+and its mutated copy on free inputs from equal start states and proves by
+2-step induction that every output is equal. Its invariant is that every
+register of the unit and both table arrays match, and that the table read
+data match in the cycle after a lookup, the only cycle in which early
+recovery uses them. The registered read addresses may differ at other
+times. The proof covers the flop tables of the formal build. The macro
 tables of the large build were not proved.
 
-Row 25 inverts the flush condition of the recovery-in-progress register of
-ebr_resolve, so the register never leaves zero and the filter against the
-recovery in progress never acts. The ``filter`` task of ``make formal``
-proves in 1-step induction that, while the walker blocks rename, the queue
-tail sits right after the recovery in progress, so the filter never removes
-a live port candidate in the original design. The register has no other
-use, and the harness keeps the early candidate idle, so the mutant behaves
-like the design in this harness. This covers the formal build with early
-recovery off. No two-copy miter was run for row 25, and its filter on the
-early candidate was not covered.
+Row 25 inverted the flush condition of the recovery-in-progress register
+of ebr_resolve. The arbiter no longer has that register or a filter against
+the recovery in progress, because the live check in R2 drops every younger
+candidate. The ``filter`` task, which proved that the filter never removed
+a live candidate, was removed with it. The line of row 25 is gone from the
+RTL, and the row has no proof.
 
 8. Results
 ==========
 
 The table gives the results of the last run of ``make formal`` with
-``FORMAL_JOBS`` = 2 and of ``make mutant-proofs``.
+``FORMAL_JOBS`` = 3 and of ``make mutant-proofs``.
 
-=================================== ==========================================
-Task                                Result
-=================================== ==========================================
-lemmas                              pass, 4-step induction
-inv_* (17 tasks)                    pass, 1-step induction
-oldest, squash, reuse               pass, 1-step induction (unbounded)
-filter                              pass, 1-step induction
-restore                             pass, no failure within 9 steps
-progress                            pass, no failure within 9 steps
-wraps                               cover reached at step 16
-formal-sim, 4 seeds x 20,000 cycles pass
-mutant-proofs, row 13               pass, 2-step induction
-=================================== ==========================================
+=================================== ======================= ==================================
+Task                                Engine                  Result
+=================================== ======================= ==================================
+lemmas                              smtbmc yices            pass, 4-step induction
+inv_* (17 tasks)                    smtbmc yices            pass, 1-step induction
+oldest, squash, reuse               smtbmc yices            pass, 1-step induction (unbounded)
+restore                             smtbmc yices            pass, no failure within 9 steps
+progress                            smtbmc yices            pass, no failure within 9 steps
+wraps                               smtbmc yices            cover reached at step 16
+formal-sim, 4 seeds x 20,000 cycles simulator               pass
+mutant-proofs, row 13               smtbmc yices            pass, 2-step induction
+=================================== ======================= ==================================
 
-``make formal`` took 7 min 31 s and 8 min 16 s of wall time in two runs on
-two solver processes, of which the simulation run took under half a minute. The three ROB-order
-invariant tasks take 1.5 to 3 minutes each, and ``make mutant-proofs`` takes
-about 15 seconds. Every task has a timeout of 600 seconds, and ``make
-formal`` fails on any failed, undecided or timed-out task. It is not part
-of CI.
+``make formal`` took 6 min 40 s of wall time on three solver processes, of
+which the simulation run took under 10 seconds. The last task to finish
+was inv_rob_tags, and ``make mutant-proofs`` took about 15 seconds. Every
+task has a timeout of 600 seconds, and ``make formal`` fails on any failed,
+undecided or timed-out task. It is not part of CI.

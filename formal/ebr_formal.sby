@@ -3,13 +3,13 @@
 # ============================================================================
 
 # The lemma task proves that the early candidate stays idle and that the
-# walker blocks rename only with a recovery in progress. The other tasks
-# assume both, and the invariant, order, squash and reuse tasks cut the two
-# nets free. Each inv_ task proves one invariant in one step of induction
-# from all of them held in the cycle before, so together they are
-# inductive. Restore and progress are bounded at 9 steps, which reach no
-# tag wraparound. The wraps task finds two tag wraparounds with a walk in
-# progress first at step 16.
+# walker blocks rename only while the queue tail sits right after the last
+# kill. The other tasks assume both, and the invariant, order, squash and
+# reuse tasks cut the two nets free. Each inv_ task proves one invariant in
+# one step of induction from all of them held in the cycle before, so
+# together they are inductive. Restore and progress are bounded at 9 steps,
+# which reach no tag wraparound. The wraps task finds two tag wraparounds
+# with a walk in progress first at step 16.
 
 [tasks]
 lemmas           lemma
@@ -33,7 +33,6 @@ inv_rob_back     unbounded invariant cut
 oldest           unbounded invariant cut
 squash           unbounded invariant cut
 reuse            unbounded invariant cut
-filter           unbounded invariant
 restore          bounded invariant
 progress         bounded invariant
 wraps            witness invariant
@@ -74,7 +73,6 @@ inv_rob_back:    read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_INVARIANT_SELECT=
 oldest:          read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_OLDEST -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 squash:          read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_SQUASH -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 reuse:           read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_REUSE -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
-filter:          read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_FILTER -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 restore:         read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_RESTORE -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 progress:        read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_FORMAL_FAIR -D EBR_PROPERTY_PROGRESS -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 wraps:           read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_COVER_WRAPS -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb

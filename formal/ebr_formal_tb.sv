@@ -935,8 +935,7 @@ module ebr_formal_tb
       end
     end
 
-    invariant_progress = (u_dut.u_resolve.progress_tag_q == recovery_tag_q) &&
-                         (!u_dut.walker_block_q || u_dut.u_resolve.progress_valid_q);
+    invariant_progress = (u_dut.resolve_kill_q.tag == recovery_tag_q);
 
     invariant_kill = (u_dut.resolve_kill_q.valid == expected_kill_q) &&
                      (u_dut.resolve_kill_q.tag == expected_tag_q) &&
@@ -978,10 +977,12 @@ module ebr_formal_tb
   // tasks, which assume these two facts instead. The lemma task proves them
   // on the whole block.
   logic lemma_early_idle;
-  logic lemma_block_progress;
+  logic lemma_block_tail;
 
-  assign lemma_early_idle     = !u_dut.early_resolve_candidate_q.valid;
-  assign lemma_block_progress = !u_dut.walker_block_q || u_dut.u_resolve.progress_valid_q;
+  assign lemma_early_idle = !u_dut.early_resolve_candidate_q.valid;
+  assign lemma_block_tail = !u_dut.walker_block_q ||
+                            u_dut.u_boq.tail_q == tag_add(u_dut.resolve_kill_q.tag,
+                                                          TAG_COUNT_W'(1));
 
   // Invariant split
   // Each proof task asserts one invariant, or one property, and assumes that
@@ -1064,38 +1065,12 @@ module ebr_formal_tb
       assert (invariant_setup);
     end
     assert (lemma_early_idle);
-    assert (lemma_block_progress);
+    assert (lemma_block_tail);
   end
 `else
   always_comb begin
     assume (lemma_early_idle);
-    assume (lemma_block_progress);
-  end
-`endif
-
-`ifdef EBR_PROPERTY_FILTER
-  // While the walker blocks rename the tail sits right after the recovery in
-  // progress, so no live port candidate is younger than that recovery and
-  // the in-progress filter of the arbiter never removes one.
-  logic filter_tail;
-  logic filter_idle;
-
-  always_comb begin
-    filter_tail = !u_dut.walker_block_q ||
-                  u_dut.u_boq.tail_q == tag_add(u_dut.u_resolve.progress_tag_q, TAG_COUNT_W'(1));
-    filter_idle = 1'b1;
-    for (int port = 0; port < PORTS; port++) begin
-      if (u_dut.walker_block_q && u_dut.u_resolve.progress_valid_q &&
-          u_dut.u_resolve.candidate_valid_q[port] &&
-          u_dut.boq_live_q[u_dut.u_resolve.candidate_q[port].tag.index] &&
-          tag_older(u_dut.u_resolve.progress_tag_q, u_dut.u_resolve.candidate_q[port].tag)) begin
-        filter_idle = 1'b0;
-      end
-    end
-    if (rst_ni) begin
-      assert (filter_tail);
-      assert (filter_idle);
-    end
+    assume (lemma_block_tail);
   end
 `endif
 
@@ -1203,7 +1178,7 @@ module ebr_formal_tb
   // Invariants and lemmas in simulation
   // ==========================================================================
   lemma_early: assert property (@(posedge clk_i) disable iff (!rst_ni) lemma_early_idle);
-  lemma_block: assert property (@(posedge clk_i) disable iff (!rst_ni) lemma_block_progress);
+  lemma_block: assert property (@(posedge clk_i) disable iff (!rst_ni) lemma_block_tail);
 
   for (genvar number = 0; number < INVARIANTS; number++) begin : g_invariant
     invariant_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -499,10 +499,12 @@ module ebr_resolve_checker
   // Proof lemmas
   // ==========================================================================
   // The formal harness cuts the walker's block free and assumes this. The
-  // register is read through the bound instance's parent scope.
-  a_block_has_progress : assert property (
+  // block and the queue tail are read through the top-level scope, because
+  // the arbiter has neither.
+  a_block_tail_after_kill : assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    walker_block_q |-> ebr_resolve.progress_valid_q
+    ebr_top.walker_block_q
+    |-> ebr_top.boq_tail_q == tag_add(resolve_kill_q.tag, TAG_COUNT_W'(1))
   );
 
 endmodule : ebr_resolve_checker
