@@ -266,8 +266,8 @@ formal-sim, 4 seeds x 20,000 cycles simulator               pass
 mutant-proofs, row 13               smtbmc yices            pass, 2-step induction
 =================================== ======================= ==================================
 
-``make formal`` took 6 min 40 s of wall time on three solver processes, of
-which the simulation run took under 10 seconds. The last task to finish
+``make formal`` took 6 min 40 s and 6 min 19 s of wall time in two runs on
+three solver processes, of which the simulation run took under 10 seconds. The last task to finish
 was inv_rob_tags, and ``make mutant-proofs`` took about 15 seconds. Every
 task has a timeout of 600 seconds, and ``make formal`` fails on any failed,
 undecided or timed-out task. It is not part of CI.
