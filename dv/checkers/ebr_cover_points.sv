@@ -6,47 +6,47 @@ module ebr_cover_points
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input logic                              clk_i,
-  input logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Ports and allocation
-  input rename_group_t                     rename_group_a,
-  input tag_t           [WIDTH-1:0]        boq_slot_tag_a,
-  input restore_t                          ebr_rename_restore_o,
-  input commit_t                           rob_ebr_commit_i,
-  input resolution_t    [PORTS-1:0]        execute_ebr_result_i,
-  input kill_t                             ebr_core_kill_o,
-  input redirect_t                         ebr_fetch_redirect_o,
-  input event_t         [EVENT_PORTS-1:0]  core_ebr_event_i,
+  input rename_group_t                   rename_group_a,
+  input tag_t          [      WIDTH-1:0] boq_slot_tag_a,
+  input restore_t                        ebr_rename_restore_o,
+  input commit_t                         rob_ebr_commit_i,
+  input resolution_t   [      PORTS-1:0] execute_ebr_result_i,
+  input kill_t                           ebr_core_kill_o,
+  input redirect_t                       ebr_fetch_redirect_o,
+  input event_t        [EVENT_PORTS-1:0] core_ebr_event_i,
 
   // Internal state
-  input collector_config_t                 csr_config_q,
-  input tag_t                              boq_head_q,
-  input tag_t                              boq_tail_q,
-  input tag_mask_t                         boq_live_q,
-  input branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
-  input branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
-  input branch_position_t                  boq_oldest_unresolved_q,
-  input rob_t                              walker_early_rob_head_q,
-  input early_candidate_t                  early_resolve_candidate_q,
-  input branch_state_e                     boq_resolve_early_state_r2,
-  input log_entry_t                        walker_early_entry_e2,
-  input branch_state_e                     boq_early_state_e2,
-  input logic           [1:0]              walk_state,
-  input logic           [CHECKPOINTS-1:0]  checkpoint_valid,
-  input logic           [EVENT_RECORDS-1:0][1:0] record_state,
-  input logic                              lookup_valid_e2,
-  input logic                              lookup_enable_e2,
-  input distance_entry_t                   lookup_entry_e2,
-  input logic                              target_in_window_e2,
-  input logic                              nested_event_valid
+  input collector_config_t                          csr_config_q,
+  input tag_t                                       boq_head_q,
+  input tag_t                                       boq_tail_q,
+  input tag_mask_t                                  boq_live_q,
+  input branch_record_t    [        PORTS-1:0]      boq_resolve_record_r1,
+  input branch_state_e     [        PORTS-1:0]      boq_resolve_state_r1,
+  input branch_position_t                           boq_oldest_unresolved_q,
+  input rob_t                                       walker_early_rob_head_q,
+  input early_candidate_t                           early_resolve_candidate_q,
+  input branch_state_e                              boq_resolve_early_state_r2,
+  input log_entry_t                                 walker_early_entry_e2,
+  input branch_state_e                              boq_early_state_e2,
+  input logic              [              1:0]      walk_state,
+  input logic              [  CHECKPOINTS-1:0]      checkpoint_valid,
+  input logic              [EVENT_RECORDS-1:0][1:0] record_state,
+  input logic                                       lookup_valid_e2,
+  input logic                                       lookup_enable_e2,
+  input distance_entry_t                            lookup_entry_e2,
+  input logic                                       target_in_window_e2,
+  input logic                                       nested_event_valid
 );
 
   // ==========================================================================
   // Encodings
   // ==========================================================================
   // Walker and record states as the RTL encodes them
-  localparam logic [1:0] WALK_IDLE   = 2'd0;
+  localparam logic [1:0] WALK_IDLE = 2'd0;
   localparam logic [1:0] WALK_REPLAY = 2'd2;
   localparam logic [1:0] RECORD_FREE = 2'd0;
 
@@ -71,10 +71,10 @@ module ebr_cover_points
   // ==========================================================================
   // A result is counted when its tag is live and unresolved or marked, and
   // it differs from the branch's current direction or taken target.
-  logic [PORTS-1:0] result_open_r1;
-  logic [PORTS-1:0] result_wrong_r1;
-  logic [PORTS-1:0] mispredict_r1;
-  int unsigned      mispredict_count_r1;
+  logic        [PORTS-1:0] result_open_r1;
+  logic        [PORTS-1:0] result_wrong_r1;
+  logic        [PORTS-1:0] mispredict_r1;
+  int unsigned             mispredict_count_r1;
 
   always_comb begin
     mispredict_count_r1 = 0;
@@ -87,8 +87,8 @@ module ebr_cover_points
                                || execute_ebr_result_i[port].target
                                   != boq_resolve_record_r1[port].current_target)
                             : boq_resolve_record_r1[port].current_taken;
-      mispredict_r1[port]   = result_open_r1[port] & result_wrong_r1[port];
-      mispredict_count_r1  += int'(mispredict_r1[port] & ~flush);
+      mispredict_r1[port] = result_open_r1[port] & result_wrong_r1[port];
+      mispredict_count_r1 += int'(mispredict_r1[port] & ~flush);
     end
   end
 
@@ -123,8 +123,9 @@ module ebr_cover_points
   always_comb begin
     older_mispredict_r2 = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
-      if (mispredict_r2[port] && boq_live_q[mispredict_tag_r2[port].index]
-          && tag_before(mispredict_tag_r2[port], early_resolve_candidate_q.tag)) begin
+      if (mispredict_r2[port] && boq_live_q[mispredict_tag_r2[port].index] && tag_before(
+          mispredict_tag_r2[port], early_resolve_candidate_q.tag
+        )) begin
         older_mispredict_r2 = 1'b1;
       end
     end
@@ -160,7 +161,9 @@ module ebr_cover_points
   // when the later recovery was chosen.
   assign older_kill_in_walk = ebr_core_kill_o.valid & progress_valid_q
                             & (walk_state_q == WALK_REPLAY)
-                            & tag_before(ebr_core_kill_o.tag, progress_tag_q);
+                            & tag_before(
+    ebr_core_kill_o.tag, progress_tag_q
+  );
 
   // ==========================================================================
   // Walk length
@@ -291,8 +294,9 @@ module ebr_cover_points
       if (event_port.valid && event_port.event_class != EVENT_MISPREDICT_NESTED) begin
         if (enabled && inside_limit) begin
           class_accepted[event_port.event_class] = 1'b1;
-          if (!flush && (!boq_oldest_unresolved_q.valid
-                         || !rob_before(boq_oldest_unresolved_q.rob, event_port.rob))) begin
+          if (!flush && (!boq_oldest_unresolved_q.valid || !rob_before(
+              boq_oldest_unresolved_q.rob, event_port.rob
+            ))) begin
             false_alarm = 1'b1;
           end
         end else begin
@@ -334,7 +338,9 @@ module ebr_cover_points
   end
 
   assign ras_repaired = ras_open_q & ebr_core_kill_o.valid & ebr_fetch_redirect_o.valid
-                      & rob_before(ebr_core_kill_o.rob, ras_rob_q);
+                      & rob_before(
+    ebr_core_kill_o.rob, ras_rob_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,12 +372,12 @@ module ebr_cover_points
   // ==========================================================================
   // Checkpoints, tags and records
   // ==========================================================================
-  int unsigned free_checkpoints;
-  logic        low_confidence_branch;
-  logic        tags_straddle;
-  logic        records_full;
-  logic [1:0]  tag_wrap_end;
-  logic [1:0]  rob_wrap_end;
+  int unsigned       free_checkpoints;
+  logic              low_confidence_branch;
+  logic              tags_straddle;
+  logic              records_full;
+  logic        [1:0] tag_wrap_end;
+  logic        [1:0] rob_wrap_end;
 
   always_comb begin
     free_checkpoints = 0;
@@ -415,74 +421,120 @@ module ebr_cover_points
   default disable iff (!rst_ni);
 
   // recovery meetings
-  c_older_mispredict_during_walk : cover property (older_kill_in_walk);
-  c_older_mispredict_with_early  : cover property (early_meets_older);
-  c_early_undone                 : cover property (early_undone);
-  c_early_confirmed              : cover property (early_confirmed);
+  c_older_mispredict_during_walk :
+  cover property (older_kill_in_walk);
+  c_older_mispredict_with_early :
+  cover property (early_meets_older);
+  c_early_undone :
+  cover property (early_undone);
+  c_early_confirmed :
+  cover property (early_confirmed);
 
   // events that must not recover
-  c_false_alarm                  : cover property (false_alarm);
-  c_target_not_branch            : cover property (prediction_e2 & ~walker_early_entry_e2.branch);
-  c_target_resolved              : cover property (prediction_e2 & walker_early_entry_e2.branch
+  c_false_alarm :
+  cover property (false_alarm);
+  c_target_not_branch :
+  cover property (prediction_e2 & ~walker_early_entry_e2.branch);
+  c_target_resolved :
+  cover property (prediction_e2 & walker_early_entry_e2.branch
                                                    & boq_live_q[walker_early_entry_e2.tag.index]
                                                    & (boq_early_state_e2 == STATE_RESOLVED));
 
   // checkpoints and return stack
-  c_checkpoints_exhausted_wrap   : cover property (low_confidence_branch & tags_straddle
-                                                   & (free_checkpoints <= CHECKPOINT_RESERVE));
-  c_ras_underflow_repaired       : cover property (ras_repaired);
+  c_checkpoints_exhausted_wrap :
+  cover property (low_confidence_branch & tags_straddle & (free_checkpoints <= CHECKPOINT_RESERVE));
+  c_ras_underflow_repaired :
+  cover property (ras_repaired);
 
   // event classes, accepted and filtered
-  c_null_page_accepted           : cover property (class_accepted[0]);
-  c_null_page_filtered           : cover property (class_filtered[0]);
-  c_read_only_store_accepted     : cover property (class_accepted[1]);
-  c_read_only_store_filtered     : cover property (class_filtered[1]);
-  c_out_of_range_accepted        : cover property (class_accepted[2]);
-  c_out_of_range_filtered        : cover property (class_filtered[2]);
-  c_tlb_misses_accepted          : cover property (class_accepted[3]);
-  c_tlb_misses_filtered          : cover property (class_filtered[3]);
-  c_nested_accepted              : cover property (class_accepted[4]);
-  c_nested_filtered              : cover property (class_filtered[4]);
-  c_ras_underflow_accepted       : cover property (class_accepted[5]);
-  c_ras_underflow_filtered       : cover property (class_filtered[5]);
-  c_misaligned_fetch_accepted    : cover property (class_accepted[6]);
-  c_misaligned_fetch_filtered    : cover property (class_filtered[6]);
-  c_divide_by_zero_accepted      : cover property (class_accepted[7]);
-  c_divide_by_zero_filtered      : cover property (class_filtered[7]);
-  c_null_page_over_limit         : cover property (null_over_limit);
-  c_tlb_under_threshold          : cover property (tlb_under_threshold);
+  c_null_page_accepted :
+  cover property (class_accepted[0]);
+  c_null_page_filtered :
+  cover property (class_filtered[0]);
+  c_read_only_store_accepted :
+  cover property (class_accepted[1]);
+  c_read_only_store_filtered :
+  cover property (class_filtered[1]);
+  c_out_of_range_accepted :
+  cover property (class_accepted[2]);
+  c_out_of_range_filtered :
+  cover property (class_filtered[2]);
+  c_tlb_misses_accepted :
+  cover property (class_accepted[3]);
+  c_tlb_misses_filtered :
+  cover property (class_filtered[3]);
+  c_nested_accepted :
+  cover property (class_accepted[4]);
+  c_nested_filtered :
+  cover property (class_filtered[4]);
+  c_ras_underflow_accepted :
+  cover property (class_accepted[5]);
+  c_ras_underflow_filtered :
+  cover property (class_filtered[5]);
+  c_misaligned_fetch_accepted :
+  cover property (class_accepted[6]);
+  c_misaligned_fetch_filtered :
+  cover property (class_filtered[6]);
+  c_divide_by_zero_accepted :
+  cover property (class_accepted[7]);
+  c_divide_by_zero_filtered :
+  cover property (class_filtered[7]);
+  c_null_page_over_limit :
+  cover property (null_over_limit);
+  c_tlb_under_threshold :
+  cover property (tlb_under_threshold);
 
   // mispredicts in one cycle, up to the build's port count
-  c_mispredicts_1                : cover property (mispredict_count_r1 == 1);
-  c_mispredicts_2                : cover property (mispredict_count_r1 == 2);
+  c_mispredicts_1 :
+  cover property (mispredict_count_r1 == 1);
+  c_mispredicts_2 :
+  cover property (mispredict_count_r1 == 2);
   if (PORTS >= 3) begin : g_three_ports
-    c_mispredicts_3 : cover property (mispredict_count_r1 == 3);
+    c_mispredicts_3 :
+    cover property (mispredict_count_r1 == 3);
   end
   if (PORTS >= 4) begin : g_four_ports
-    c_mispredicts_4 : cover property (mispredict_count_r1 == 4);
+    c_mispredicts_4 :
+    cover property (mispredict_count_r1 == 4);
   end
 
   // flush in each stage
-  c_flush_in_r1                  : cover property (flush & |mispredict_r1);
-  c_flush_in_r2                  : cover property (flush & |mispredict_r2);
-  c_flush_in_walk                : cover property (flush & (walk_state != WALK_IDLE));
-  c_flush_in_e1                  : cover property (flush & accepted_event);
-  c_flush_in_e2                  : cover property (flush & lookup_valid_e2);
-  c_flush_in_early_r2            : cover property (flush & early_resolve_candidate_q.valid);
+  c_flush_in_r1 :
+  cover property (flush & |mispredict_r1);
+  c_flush_in_r2 :
+  cover property (flush & |mispredict_r2);
+  c_flush_in_walk :
+  cover property (flush & (walk_state != WALK_IDLE));
+  c_flush_in_e1 :
+  cover property (flush & accepted_event);
+  c_flush_in_e2 :
+  cover property (flush & lookup_valid_e2);
+  c_flush_in_early_r2 :
+  cover property (flush & early_resolve_candidate_q.valid);
 
   // walk length classes of 1-8, 9-16, 17-32 and 33-64 entries
-  c_walk_1_to_8                  : cover property (walk_done && walk_in(1, 8));
-  c_walk_9_to_16                 : cover property (walk_done && walk_in(9, 16));
-  c_walk_17_to_32                : cover property (walk_done && walk_in(17, 32));
-  c_walk_33_to_64                : cover property (walk_done && walk_in(33, 64));
+  c_walk_1_to_8 :
+  cover property (walk_done && walk_in(1, 8));
+  c_walk_9_to_16 :
+  cover property (walk_done && walk_in(9, 16));
+  c_walk_17_to_32 :
+  cover property (walk_done && walk_in(17, 32));
+  c_walk_33_to_64 :
+  cover property (walk_done && walk_in(33, 64));
 
   // wraparound and full pools
-  c_tag_wrap_0                   : cover property (tag_wrap_end[0]);
-  c_tag_wrap_1                   : cover property (tag_wrap_end[1]);
-  c_rob_wrap_0                   : cover property (rob_wrap_end[0]);
-  c_rob_wrap_1                   : cover property (rob_wrap_end[1]);
-  c_records_full                 : cover property (records_full);
-  c_records_full_lookup          : cover property (records_full & lookup_valid_e2);
+  c_tag_wrap_0 :
+  cover property (tag_wrap_end[0]);
+  c_tag_wrap_1 :
+  cover property (tag_wrap_end[1]);
+  c_rob_wrap_0 :
+  cover property (rob_wrap_end[0]);
+  c_rob_wrap_1 :
+  cover property (rob_wrap_end[1]);
+  c_records_full :
+  cover property (records_full);
+  c_records_full_lookup :
+  cover property (records_full & lookup_valid_e2);
 
 endmodule : ebr_cover_points
 

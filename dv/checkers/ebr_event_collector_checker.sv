@@ -6,17 +6,17 @@ module ebr_event_collector_checker
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input logic                         clk_i,
-  input logic                         rst_ni,
-  input event_t [EVENT_PORTS-1:0]     core_collector_event_e1,
-  input collector_config_t            csr_collector_config_q,
-  input branch_position_t             boq_oldest_unresolved_q,
-  input recovery_t                    resolve_recovery_r2,
-  input branch_record_t               boq_resolve_record_r2,
-  input logic                         rob_flush,
-  input accepted_event_t              collector_early_event_e1,
-  input logic                         collector_csr_false_alarm_q,
-  input logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_q
+  input logic                                  clk_i,
+  input logic                                  rst_ni,
+  input event_t            [  EVENT_PORTS-1:0] core_collector_event_e1,
+  input collector_config_t                     csr_collector_config_q,
+  input branch_position_t                      boq_oldest_unresolved_q,
+  input recovery_t                             resolve_recovery_r2,
+  input branch_record_t                        boq_resolve_record_r2,
+  input logic                                  rob_flush,
+  input accepted_event_t                       collector_early_event_e1,
+  input logic                                  collector_csr_false_alarm_q,
+  input logic              [EVENT_COUNT_W-1:0] collector_csr_dropped_q
 );
 
   // ==========================================================================
@@ -50,24 +50,24 @@ module ebr_event_collector_checker
   // ==========================================================================
   // Reference recoveries and nested counter
   // ==========================================================================
-  logic                   model_decided;
-  logic [1:0]             model_recent_valid_q;
-  rob_t [1:0]             model_recent_rob_q;
+  logic                        model_decided;
+  logic [                 1:0] model_recent_valid_q;
+  rob_t [                 1:0] model_recent_rob_q;
 
-  logic                   model_oldest_valid_q;
-  tag_t                   model_oldest_tag_q;
-  logic [THRESHOLD_W:0]   model_count_q;
-  logic [THRESHOLD_W:0]   model_count;
-  logic                   model_qualifies;
-  logic                   model_raise;
+  logic                        model_oldest_valid_q;
+  tag_t                        model_oldest_tag_q;
+  logic [       THRESHOLD_W:0] model_count_q;
+  logic [       THRESHOLD_W:0] model_count;
+  logic                        model_qualifies;
+  logic                        model_raise;
 
-  logic                   model_nested_valid_q;
-  rob_t                   model_nested_rob_q;
-  pc_t                    model_nested_pc_q;
+  logic                        model_nested_valid_q;
+  rob_t                        model_nested_rob_q;
+  pc_t                         model_nested_pc_q;
   logic [FOLDED_HISTORY_W-1:0] model_nested_history_q;
 
   always_comb begin
-    model_decided   = resolve_recovery_r2.valid && !rob_flush;
+    model_decided = resolve_recovery_r2.valid && !rob_flush;
     model_qualifies = model_decided && !resolve_recovery_r2.early
                    && boq_oldest_unresolved_q.valid
                    && tag_before(boq_oldest_unresolved_q.tag, resolve_recovery_r2.tag);
@@ -97,12 +97,12 @@ module ebr_event_collector_checker
       model_nested_pc_q      <= '0;
       model_nested_history_q <= '0;
     end else begin
-      model_recent_valid_q <= {model_recent_valid_q[0], model_decided};
-      model_recent_rob_q   <= {model_recent_rob_q[0], resolve_recovery_r2.rob};
-      model_oldest_valid_q <= boq_oldest_unresolved_q.valid;
-      model_oldest_tag_q   <= boq_oldest_unresolved_q.tag;
-      model_count_q        <= model_raise ? '0 : model_count;
-      model_nested_valid_q <= model_raise;
+      model_recent_valid_q   <= {model_recent_valid_q[0], model_decided};
+      model_recent_rob_q     <= {model_recent_rob_q[0], resolve_recovery_r2.rob};
+      model_oldest_valid_q   <= boq_oldest_unresolved_q.valid;
+      model_oldest_tag_q     <= boq_oldest_unresolved_q.tag;
+      model_count_q          <= model_raise ? '0 : model_count;
+      model_nested_valid_q   <= model_raise;
       model_nested_rob_q     <= resolve_recovery_r2.rob;
       model_nested_pc_q      <= boq_resolve_record_r2.pc;
       model_nested_history_q <= boq_resolve_record_r2.folded_history;
@@ -114,18 +114,18 @@ module ebr_event_collector_checker
   // ==========================================================================
   localparam int SOURCES = EVENT_PORTS + 1;
 
-  logic                        source_valid   [SOURCES];
-  event_class_e                source_class   [SOURCES];
-  rob_t                        source_rob     [SOURCES];
-  pc_t                         source_pc      [SOURCES];
-  logic [FOLDED_HISTORY_W-1:0] source_history [SOURCES];
-  logic                        source_kept    [SOURCES];
+  logic                                source_valid      [SOURCES];
+  event_class_e                        source_class      [SOURCES];
+  rob_t                                source_rob        [SOURCES];
+  pc_t                                 source_pc         [SOURCES];
+  logic         [FOLDED_HISTORY_W-1:0] source_history    [SOURCES];
+  logic                                source_kept       [SOURCES];
 
-  int                          model_best;
-  int                          model_kept_count;
-  logic                        model_false_alarm;
-  logic                        model_taken;
-  logic [EVENT_COUNT_W-1:0]    model_dropped;
+  int                                  model_best;
+  int                                  model_kept_count;
+  logic                                model_false_alarm;
+  logic                                model_taken;
+  logic         [   EVENT_COUNT_W-1:0] model_dropped;
 
   always_comb begin
     for (int source = 0; source < SOURCES; source++) begin
@@ -164,8 +164,9 @@ module ebr_event_collector_checker
         source_kept[source] = 1'b0;
       end
       for (int depth = 0; depth < 2; depth++) begin
-        if (model_recent_valid_q[depth] && rob_before(model_recent_rob_q[depth],
-                                                      source_rob[source])) begin
+        if (model_recent_valid_q[depth] && rob_before(
+            model_recent_rob_q[depth], source_rob[source]
+          )) begin
           source_kept[source] = 1'b0;
         end
       end
@@ -185,9 +186,9 @@ module ebr_event_collector_checker
     model_false_alarm = 1'b0;
     model_taken       = 1'b0;
     if (model_best >= 0) begin
-      model_false_alarm = !boq_oldest_unresolved_q.valid
-                       || !rob_before(boq_oldest_unresolved_q.rob, source_rob[model_best]);
-      model_taken       = !model_false_alarm;
+      model_false_alarm = !boq_oldest_unresolved_q.valid ||
+        !rob_before(boq_oldest_unresolved_q.rob, source_rob[model_best]);
+      model_taken = !model_false_alarm;
     end
     model_dropped = (model_kept_count > 0) ? EVENT_COUNT_W'(model_kept_count - 1) : '0;
   end
@@ -195,25 +196,55 @@ module ebr_event_collector_checker
   // ==========================================================================
   // Taken event
   // ==========================================================================
-  a_event_valid : assert property (
+  a_event_valid :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_early_event_e1.valid == model_taken
-  ) else $error("event valid %b, expected %b (source %0d)",
-                $sampled(collector_early_event_e1.valid), $sampled(model_taken),
-                $sampled(model_best));
+  )
+  else
+    $error(
+      "event valid %b, expected %b (source %0d)",
+      $sampled(
+        collector_early_event_e1.valid
+      ),
+      $sampled(
+        model_taken
+      ),
+      $sampled(
+        model_best
+      )
+    );
 
-  a_event_payload : assert property (
+  a_event_payload :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     model_taken |-> collector_early_event_e1.event_class == source_class[model_best]
                  && collector_early_event_e1.rob == source_rob[model_best]
                  && collector_early_event_e1.pc == source_pc[model_best]
                  && collector_early_event_e1.folded_history == source_history[model_best]
-  ) else $error("event rob %0h pc %h, expected source %0d rob %0h pc %h",
-                $sampled(collector_early_event_e1.rob), $sampled(collector_early_event_e1.pc),
-                $sampled(model_best), $sampled(source_rob[model_best]),
-                $sampled(source_pc[model_best]));
+  )
+  else
+    $error(
+      "event rob %0h pc %h, expected source %0d rob %0h pc %h",
+      $sampled(
+        collector_early_event_e1.rob
+      ),
+      $sampled(
+        collector_early_event_e1.pc
+      ),
+      $sampled(
+        model_best
+      ),
+      $sampled(
+        source_rob[model_best]
+      ),
+      $sampled(
+        source_pc[model_best]
+      )
+    );
 
-  a_nested_only_inside : assert property (
+  a_nested_only_inside :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_early_event_e1.valid
     && collector_early_event_e1.event_class == EVENT_MISPREDICT_NESTED
@@ -241,32 +272,49 @@ module ebr_event_collector_checker
     end
   end
 
-  a_false_alarm : assert property (
+  a_false_alarm :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_csr_false_alarm_q == model_false_alarm_q
-  ) else $error("false alarm %b, expected %b", $sampled(collector_csr_false_alarm_q),
-                $sampled(model_false_alarm_q));
+  )
+  else
+    $error(
+      "false alarm %b, expected %b",
+      $sampled(
+        collector_csr_false_alarm_q
+      ),
+      $sampled(
+        model_false_alarm_q
+      )
+    );
 
-  a_false_alarm_not_taken : assert property (
+  a_false_alarm_not_taken :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     !(collector_csr_false_alarm_q && event_taken_q)
   );
 
-  a_dropped : assert property (
+  a_dropped :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_csr_dropped_q == model_dropped_q
-  ) else $error("dropped %0d, expected %0d", $sampled(collector_csr_dropped_q),
-                $sampled(model_dropped_q));
+  )
+  else
+    $error(
+      "dropped %0d, expected %0d", $sampled(collector_csr_dropped_q), $sampled(model_dropped_q)
+    );
 
   // ==========================================================================
   // Flush
   // ==========================================================================
-  a_flush_quiet : assert property (
+  a_flush_quiet :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     rob_flush |-> !collector_early_event_e1.valid
   );
 
-  a_flush_quiet_statistics : assert property (
+  a_flush_quiet_statistics :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     rob_flush |=> !collector_csr_false_alarm_q && collector_csr_dropped_q == '0
   );
@@ -274,33 +322,33 @@ module ebr_event_collector_checker
   // ==========================================================================
   // Coverage
   // ==========================================================================
-  c_nested_taken : cover property (
+  c_nested_taken :
+  cover property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_early_event_e1.valid && model_best == EVENT_PORTS
   );
 
-  c_several_dropped : cover property (
+  c_several_dropped :
+  cover property (
     @(posedge clk_i) disable iff (!rst_ni)
     collector_csr_dropped_q >= EVENT_COUNT_W'(2)
   );
 
-  c_false_alarm : cover property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    collector_csr_false_alarm_q
-  );
+  c_false_alarm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) collector_csr_false_alarm_q);
 
 endmodule : ebr_event_collector_checker
 
 bind ebr_event_collector ebr_event_collector_checker u_event_collector_checker (
-  .clk_i                       (clk_i),
-  .rst_ni                      (rst_ni),
-  .core_collector_event_e1     (core_collector_event_e1),
-  .csr_collector_config_q      (csr_collector_config_q),
-  .boq_oldest_unresolved_q     (boq_oldest_unresolved_q),
-  .resolve_recovery_r2         (resolve_recovery_r2),
-  .boq_resolve_record_r2       (boq_resolve_record_r2),
-  .rob_flush                   (rob_flush),
-  .collector_early_event_e1    (collector_early_event_e1),
-  .collector_csr_false_alarm_q (collector_csr_false_alarm_q),
-  .collector_csr_dropped_q     (collector_csr_dropped_q)
+  .clk_i                      (clk_i),
+  .rst_ni                     (rst_ni),
+  .core_collector_event_e1    (core_collector_event_e1),
+  .csr_collector_config_q     (csr_collector_config_q),
+  .boq_oldest_unresolved_q    (boq_oldest_unresolved_q),
+  .resolve_recovery_r2        (resolve_recovery_r2),
+  .boq_resolve_record_r2      (boq_resolve_record_r2),
+  .rob_flush                  (rob_flush),
+  .collector_early_event_e1   (collector_early_event_e1),
+  .collector_csr_false_alarm_q(collector_csr_false_alarm_q),
+  .collector_csr_dropped_q    (collector_csr_dropped_q)
 );

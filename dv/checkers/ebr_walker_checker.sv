@@ -6,16 +6,16 @@ module ebr_walker_checker
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      rob_walker_flush,
-  input  logic                      resolve_walker_start_r2,
-  input  logic                      walker_base_k,
-  input  logic [ROB_INDEX_W:0]      walker_length_k,
-  input  logic                      walker_restore_valid_q,
-  input  logic                      walker_block_q,
-  input  logic                      walker_csr_restore_q,
-  input  logic                      walker_csr_walk_q
+  input logic                 clk_i,
+  input logic                 rst_ni,
+  input logic                 rob_walker_flush,
+  input logic                 resolve_walker_start_r2,
+  input logic                 walker_base_k,
+  input logic [ROB_INDEX_W:0] walker_length_k,
+  input logic                 walker_restore_valid_q,
+  input logic                 walker_block_q,
+  input logic                 walker_csr_restore_q,
+  input logic                 walker_csr_walk_q
 );
 
   // ==========================================================================
@@ -63,72 +63,99 @@ module ebr_walker_checker
   // ==========================================================================
   // Restore timing
   // ==========================================================================
-  a_restore_on_time : assert property (
+  a_restore_on_time :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     tracking_q && expected_known_q && since_start_q == expected_cycles_q |-> walker_restore_valid_q
-  ) else $error("walker: restore missing at start + %0d", expected_cycles_q);
+  )
+  else $error("walker: restore missing at start + %0d", expected_cycles_q);
 
-  a_restore_not_early : assert property (
+  a_restore_not_early :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     tracking_q && walker_restore_valid_q |-> expected_known_q && since_start_q == expected_cycles_q
-  ) else $error("walker: restore at start + %0d, expected %0d", since_start_q, expected_cycles_q);
+  )
+  else $error("walker: restore at start + %0d, expected %0d", since_start_q, expected_cycles_q);
 
-  a_restore_limit : assert property (
+  a_restore_limit :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     tracking_q |-> since_start_q <= COUNT_W'(RESTORE_LIMIT - 1)
-  ) else $error("walker: restore later than %0d cycles after the start", RESTORE_LIMIT - 1);
+  )
+  else $error("walker: restore later than %0d cycles after the start", RESTORE_LIMIT - 1);
 
-  a_replay_bound : assert property (
+  a_replay_bound :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     walker_base_k && !flush |-> walker_length_k <= (ROB_INDEX_W + 1)'(REPLAY_MAX)
-  ) else $error("walker: replay of %0d entries", walker_length_k);
+  )
+  else $error("walker: replay of %0d entries", walker_length_k);
 
   // ==========================================================================
   // Block and restore pulse
   // ==========================================================================
-  a_block_falls_with_restore : assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    $fell(walker_block_q) |-> walker_restore_valid_q
-  ) else $error("walker: block fell without a restore");
+  a_block_falls_with_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+    walker_block_q
+  ) |-> walker_restore_valid_q)
+  else $error("walker: block fell without a restore");
 
-  a_block_rises_on_start : assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    $rose(walker_block_q) |-> $past(start)
-  ) else $error("walker: block rose without a start");
+  a_block_rises_on_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(walker_block_q) |-> $past(start))
+  else $error("walker: block rose without a start");
 
-  a_no_idle_restore : assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    walker_restore_valid_q |-> $past(walker_block_q || flush)
-  ) else $error("walker: restore while idle");
+  a_no_idle_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walker_restore_valid_q |-> $past(
+    walker_block_q || flush
+  ))
+  else $error("walker: restore while idle");
 
-  a_no_block_after_flush : assert property (
+  a_no_block_after_flush :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     flush |=> !walker_block_q && walker_restore_valid_q
-  ) else $error("walker: flush not followed by a restore");
+  )
+  else $error("walker: flush not followed by a restore");
 
-  a_single_pulse : assert property (
+  a_single_pulse :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     walker_restore_valid_q && !flush |=> !walker_restore_valid_q
-  ) else $error("walker: restore held for two cycles");
+  )
+  else $error("walker: restore held for two cycles");
 
   // ==========================================================================
   // Statistics
   // ==========================================================================
   // The registered pulses line up with the restore pulse of a recovery. A
   // restore two cycles after the start replayed no entry.
-  a_recovery_restore_counted : assert property (
+  a_recovery_restore_counted :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     tracking_q && walker_restore_valid_q
     |-> (walker_csr_restore_q != walker_csr_walk_q)
         && (walker_csr_restore_q == (since_start_q == COUNT_W'(2)))
-  ) else $error("walker: restore counted as checkpoint %b walk %b at start + %0d",
-                $sampled(walker_csr_restore_q), $sampled(walker_csr_walk_q),
-                $sampled(since_start_q));
+  )
+  else
+    $error(
+      "walker: restore counted as checkpoint %b walk %b at start + %0d",
+      $sampled(
+        walker_csr_restore_q
+      ),
+      $sampled(
+        walker_csr_walk_q
+      ),
+      $sampled(
+        since_start_q
+      )
+    );
 
-  a_count_only_with_restore : assert property (
+  a_count_only_with_restore :
+  assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     walker_csr_restore_q || walker_csr_walk_q |-> tracking_q && walker_restore_valid_q
-  ) else $error("walker: restore statistics pulse without a recovery restore");
+  )
+  else $error("walker: restore statistics pulse without a recovery restore");
 
 endmodule : ebr_walker_checker
 

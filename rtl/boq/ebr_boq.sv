@@ -6,41 +6,41 @@ module ebr_boq
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Allocation
-  input  rename_group_t                     rename_boq_group_a,
-  input  cover_t         [WIDTH-1:0]        checkpoint_boq_cover_a,
-  output tag_t           [WIDTH-1:0]        boq_slot_tag_a,
+  input  rename_group_t             rename_boq_group_a,
+  input  cover_t        [WIDTH-1:0] checkpoint_boq_cover_a,
+  output tag_t          [WIDTH-1:0] boq_slot_tag_a,
 
   // Queue status
-  output logic           [TAG_COUNT_W-1:0]  boq_free_tags_q,
-  output tag_t                              boq_tail_q,
-  output tag_t                              boq_head_q,
-  output tag_mask_t                         boq_live_q,
+  output logic      [TAG_COUNT_W-1:0] boq_free_tags_q,
+  output tag_t                        boq_tail_q,
+  output tag_t                        boq_head_q,
+  output tag_mask_t                   boq_live_q,
 
   // Resolution reads
-  input  tag_t           [PORTS-1:0]        resolve_boq_tag_r1,
-  output branch_record_t [PORTS-1:0]        boq_resolve_record_r1,
-  output branch_state_e  [PORTS-1:0]        boq_resolve_state_r1,
-  input  logic           [PORTS-1:0]        resolve_boq_resolved_r1,
-  input  tag_t                              resolve_boq_winner_r2,
-  output branch_record_t                    boq_resolve_record_r2,
+  input  tag_t           [PORTS-1:0] resolve_boq_tag_r1,
+  output branch_record_t [PORTS-1:0] boq_resolve_record_r1,
+  output branch_state_e  [PORTS-1:0] boq_resolve_state_r1,
+  input  logic           [PORTS-1:0] resolve_boq_resolved_r1,
+  input  tag_t                       resolve_boq_winner_r2,
+  output branch_record_t             boq_resolve_record_r2,
 
   // Early-recovery reads
-  input  tag_t                              early_boq_tag_e2,
-  output branch_record_t                    boq_early_record_e2,
-  output branch_state_e                     boq_early_state_e2,
-  input  tag_t                              resolve_boq_early_tag_r2,
-  output branch_record_t                    boq_resolve_early_record_r2,
-  output branch_state_e                     boq_resolve_early_state_r2,
-  output branch_position_t                  boq_oldest_unresolved_q,
+  input  tag_t             early_boq_tag_e2,
+  output branch_record_t   boq_early_record_e2,
+  output branch_state_e    boq_early_state_e2,
+  input  tag_t             resolve_boq_early_tag_r2,
+  output branch_record_t   boq_resolve_early_record_r2,
+  output branch_state_e    boq_resolve_early_state_r2,
+  output branch_position_t boq_oldest_unresolved_q,
 
   // Recovery, commit and flush
-  input  recovery_t                         resolve_recovery_r2,
-  input  logic           [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
-  input  logic                              rob_flush
+  input recovery_t                    resolve_recovery_r2,
+  input logic      [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
+  input logic                         rob_flush
 );
 
   // ==========================================================================
@@ -59,8 +59,8 @@ module ebr_boq
   // ==========================================================================
   // Storage
   // ==========================================================================
-  branch_record_t                   record_q [TAGS];
-  branch_state_e  [TAGS-1:0]        state_q;
+  branch_record_t                   record_q    [TAGS];
+  branch_state_e  [       TAGS-1:0] state_q;
   tag_mask_t                        live_q;
   tag_t                             head_q;
   tag_t                             tail_q;
@@ -74,10 +74,10 @@ module ebr_boq
   // ==========================================================================
   // Allocation
   // ==========================================================================
-  logic           [WIDTH-1:0]        slot_allocate_a;
-  logic           [SLOT_COUNT_W-1:0] slot_rank_a [WIDTH];
+  logic           [       WIDTH-1:0] slot_allocate_a;
+  logic           [SLOT_COUNT_W-1:0] slot_rank_a      [WIDTH];
   logic           [SLOT_COUNT_W-1:0] allocate_count_a;
-  branch_record_t [WIDTH-1:0]        slot_record_a;
+  branch_record_t [       WIDTH-1:0] slot_record_a;
 
   // Rank within the group
   // Each slot counts the branches before it on its own, so no carry runs
@@ -88,8 +88,8 @@ module ebr_boq
                               rename_boq_group_a.slot[slot].branch;
     end
     for (int slot = 0; slot < WIDTH; slot++) begin
-      slot_rank_a[slot] = SLOT_COUNT_W'($countones(slot_allocate_a &
-                                                   ((WIDTH'(1) << slot) - WIDTH'(1))));
+      slot_rank_a[slot] =
+        SLOT_COUNT_W'($countones(slot_allocate_a & ((WIDTH'(1) << slot) - WIDTH'(1))));
     end
     allocate_count_a = SLOT_COUNT_W'($countones(slot_allocate_a));
   end
@@ -131,10 +131,10 @@ module ebr_boq
   // Bank write ports
   // Each bank takes the slot whose rank is the bank's distance from the
   // tail, so the slot select compares the rank with a registered value.
-  logic [SLOT_COUNT_W-1:0] bank_rank     [WIDTH];
-  logic [WIDTH-1:0]        bank_slot_a   [WIDTH];
-  logic [WIDTH-1:0]        bank_write_a;
-  branch_record_t          bank_record_a [WIDTH];
+  logic           [SLOT_COUNT_W-1:0] bank_rank    [WIDTH];
+  logic           [       WIDTH-1:0] bank_slot_a  [WIDTH];
+  logic           [       WIDTH-1:0] bank_write_a;
+  branch_record_t                    bank_record_a[WIDTH];
 
   always_comb begin
     for (int bank = 0; bank < WIDTH; bank++) begin
@@ -142,9 +142,8 @@ module ebr_boq
       bank_record_a[bank] = '0;
       for (int slot = 0; slot < WIDTH; slot++) begin
         bank_slot_a[bank][slot] = slot_allocate_a[slot] & (slot_rank_a[slot] == bank_rank[bank]);
-        bank_record_a[bank]     = bank_record_a[bank]
-                                | (slot_record_a[slot]
-                                   & {$bits(branch_record_t){bank_slot_a[bank][slot]}});
+        bank_record_a[bank] = bank_record_a[bank] |
+          (slot_record_a[slot] & {$bits(branch_record_t) {bank_slot_a[bank][slot]}});
       end
       bank_write_a[bank] = |bank_slot_a[bank];
     end
@@ -207,7 +206,7 @@ module ebr_boq
   // Commit
   // ==========================================================================
   tag_mask_t entry_commit;
-  tag_t      commit_tag [WIDTH];
+  tag_t      commit_tag   [WIDTH];
 
   always_comb begin
     entry_commit = '0;
@@ -222,16 +221,16 @@ module ebr_boq
   // ==========================================================================
   // Queue control
   // ==========================================================================
-  tag_mask_t                  live_d;
-  tag_t                       head_d;
-  tag_t                       tail_d;
-  logic     [TAG_COUNT_W-1:0] free_tags_d;
-  logic     [TAG_COUNT_W-1:0] free_after_recovery;
-  logic                       live_enable;
-  logic                       head_enable;
-  logic                       tail_enable;
-  logic                       free_enable;
-  logic                       commit_any;
+  tag_mask_t                   live_d;
+  tag_t                        head_d;
+  tag_t                        tail_d;
+  logic      [TAG_COUNT_W-1:0] free_tags_d;
+  logic      [TAG_COUNT_W-1:0] free_after_recovery;
+  logic                        live_enable;
+  logic                        head_enable;
+  logic                        tail_enable;
+  logic                        free_enable;
+  logic                        commit_any;
 
   assign commit_any = |walker_boq_commit_branches;
 
@@ -272,7 +271,9 @@ module ebr_boq
   // the mask, which would sit behind the late oldest select.
   assign free_after_recovery = TAG_COUNT_W'(TAGS - 1) +
                                TAG_COUNT_W'(walker_boq_commit_branches) -
-                               tag_distance(head_q, resolve_recovery_r2.tag);
+                               tag_distance(
+    head_q, resolve_recovery_r2.tag
+  );
 
   always_comb begin
     free_tags_d = free_tags_q + TAG_COUNT_W'(walker_boq_commit_branches) -
@@ -364,7 +365,7 @@ module ebr_boq
     end
   end
 
-  assign boq_resolve_record_r2 = record_q[read_entry(resolve_boq_winner_r2.index)];
+  assign boq_resolve_record_r2       = record_q[read_entry(resolve_boq_winner_r2.index)];
 
   assign boq_early_record_e2         = record_q[read_entry(early_boq_tag_e2.index)];
   assign boq_early_state_e2          = state_q[read_entry(early_boq_tag_e2.index)];
@@ -377,13 +378,13 @@ module ebr_boq
   // The search reads the registered queue state only and its result is
   // registered, so the collector sees the state at the start of the previous
   // cycle. This keeps the result ports and the late kill off the search.
-  tag_mask_t              pending;
-  tag_mask_t              upper_pending;
-  tag_mask_t              lower_pending;
-  tag_mask_t              oldest_onehot;
-  logic                   upper_found;
-  logic [TAG_INDEX_W-1:0] oldest_index;
-  rob_t                   oldest_rob;
+  tag_mask_t                   pending;
+  tag_mask_t                   upper_pending;
+  tag_mask_t                   lower_pending;
+  tag_mask_t                   oldest_onehot;
+  logic                        upper_found;
+  logic      [TAG_INDEX_W-1:0] oldest_index;
+  rob_t                        oldest_rob;
 
   // Entries from the head index up are older than those below it
   always_comb begin
@@ -397,13 +398,13 @@ module ebr_boq
   // Lowest set bit, by groups of eight, so no carry chain runs along the
   // entries
   function automatic tag_mask_t lowest_set(input tag_mask_t bits);
-    localparam int unsigned GROUP  = 8;
+    localparam int unsigned GROUP = 8;
     localparam int unsigned GROUPS = (TAGS + GROUP - 1) / GROUP;
-    logic [GROUPS*GROUP-1:0] padded;
-    logic [GROUPS-1:0]       group_any;
-    logic                    group_before;
-    logic                    bit_before;
-    tag_mask_t               first;
+    logic      [GROUPS*GROUP-1:0] padded;
+    logic      [      GROUPS-1:0] group_any;
+    logic                         group_before;
+    logic                         bit_before;
+    tag_mask_t                    first;
     padded           = '0;
     padded[TAGS-1:0] = bits;
     for (int group = 0; group < GROUPS; group++) begin
@@ -434,7 +435,7 @@ module ebr_boq
     for (int entry = 0; entry < TAGS; entry++) begin
       if (oldest_onehot[entry]) begin
         oldest_index |= TAG_INDEX_W'(entry);
-        oldest_rob   |= record_q[entry].rob;
+        oldest_rob |= record_q[entry].rob;
       end
     end
   end

@@ -6,20 +6,20 @@ module ebr_checkpoint_store
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Rename group
-  input  rename_group_t         rename_checkpoint_group_a,
-  input  tag_t      [WIDTH-1:0] boq_slot_tag_a,
-  output cover_t    [WIDTH-1:0] checkpoint_boq_cover_a,
-  input  tag_mask_t             boq_live_q,
+  input  rename_group_t             rename_checkpoint_group_a,
+  input  tag_t          [WIDTH-1:0] boq_slot_tag_a,
+  output cover_t        [WIDTH-1:0] checkpoint_boq_cover_a,
+  input  tag_mask_t                 boq_live_q,
 
   // Recovery and restore
   input  recovery_t             resolve_recovery_r2,
-  input  logic      [PORTS:0]   resolve_winner_onehot_r2,
+  input  logic        [PORTS:0] resolve_winner_onehot_r2,
   input  logic                  resolve_checkpoint_read_r2,
-  input  cover_t    [PORTS:0]   resolve_checkpoint_covering_r2,
+  input  cover_t      [PORTS:0] resolve_checkpoint_covering_r2,
   input  logic                  rob_flush,
   input  restore_t              walker_restore_q,
   output logic                  checkpoint_walker_hit_k,
@@ -29,8 +29,8 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Types and constants
   // ==========================================================================
-  localparam int unsigned         CHECKPOINT_BITS  = $bits(checkpoint_t);
-  localparam int unsigned         REPLAY_SUM_W     = REPLAY_W + SLOT_COUNT_W;
+  localparam int unsigned CHECKPOINT_BITS = $bits(checkpoint_t);
+  localparam int unsigned REPLAY_SUM_W = REPLAY_W + SLOT_COUNT_W;
   localparam logic [REPLAY_W-1:0] REPLAY_SATURATED = REPLAY_W'(REPLAY_MAX + 1);
 
   typedef struct packed {
@@ -47,27 +47,27 @@ module ebr_checkpoint_store
   // ==========================================================================
   // State
   // ==========================================================================
-  logic [REPLAY_W-1:0]          replay_count_q;
-  pointer_t                     pointer_q;
-  logic [CHECKPOINTS-1:0]       checkpoint_valid_q;
-  tag_t [CHECKPOINTS-1:0]       checkpoint_owner_q;
-  rename_map_t                  speculative_map_q;
+  logic           [    REPLAY_W-1:0]               replay_count_q;
+  pointer_t                                        pointer_q;
+  logic           [ CHECKPOINTS-1:0]               checkpoint_valid_q;
+  tag_t           [ CHECKPOINTS-1:0]               checkpoint_owner_q;
+  rename_map_t                                     speculative_map_q;
 
-  logic                         capture_valid_q;
-  logic [CHECKPOINT_W-1:0]      capture_id_q;
-  logic [SLOT_W-1:0]            capture_slot_q;
-  freelist_head_t               capture_freelist_head_q;
-  logic [WIDTH-1:0]             group_write_q;
-  destination_t [WIDTH-1:0]     group_destination_q;
+  logic                                            capture_valid_q;
+  logic           [CHECKPOINT_W-1:0]               capture_id_q;
+  logic           [      SLOT_W-1:0]               capture_slot_q;
+  freelist_head_t                                  capture_freelist_head_q;
+  logic           [       WIDTH-1:0]               group_write_q;
+  destination_t   [       WIDTH-1:0]               group_destination_q;
 
   // ==========================================================================
   // Group decode (cycle a)
   // ==========================================================================
-  logic [WIDTH-1:0]               slot_branch_a;
-  logic [WIDTH-1:0]               slot_forced_a;
-  logic [WIDTH-1:0]               slot_low_confidence_a;
-  logic [WIDTH-1:0][REPLAY_W-1:0] slot_replay_a;
-  logic [SLOT_COUNT_W-1:0]        group_count_a;
+  logic           [       WIDTH-1:0]               slot_branch_a;
+  logic           [       WIDTH-1:0]               slot_forced_a;
+  logic           [       WIDTH-1:0]               slot_low_confidence_a;
+  logic           [       WIDTH-1:0][REPLAY_W-1:0] slot_replay_a;
+  logic           [SLOT_COUNT_W-1:0]               group_count_a;
 
   always_comb begin
     group_count_a = '0;
@@ -91,10 +91,10 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Free checkpoints
   // ==========================================================================
-  logic [CHECKPOINTS-1:0]        free_mask_a;
+  logic [       CHECKPOINTS-1:0] free_mask_a;
   logic [CHECKPOINT_COUNT_W-1:0] free_count_a;
   logic                          free_any_a;
-  logic [CHECKPOINT_W-1:0]       free_id_a;
+  logic [      CHECKPOINT_W-1:0] free_id_a;
 
   assign free_mask_a = ~checkpoint_valid_q;
 
@@ -171,11 +171,11 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Replay counter and covering pointer
   // ==========================================================================
-  logic [REPLAY_SUM_W-1:0] group_replay_sum_a;
-  logic [REPLAY_W-1:0]     replay_count_next;
-  logic                    replay_count_enable;
-  pointer_t                pointer_next;
-  logic                    pointer_enable;
+  logic     [REPLAY_SUM_W-1:0] group_replay_sum_a;
+  logic     [    REPLAY_W-1:0] replay_count_next;
+  logic                        replay_count_enable;
+  pointer_t                    pointer_next;
+  logic                        pointer_enable;
 
   assign group_replay_sum_a = REPLAY_SUM_W'(replay_count_q) + REPLAY_SUM_W'(group_count_a);
 
@@ -232,13 +232,13 @@ module ebr_checkpoint_store
   // Valid bits and owners
   // ==========================================================================
   logic [2**TAG_INDEX_W-1:0] live_padded;
-  logic [CHECKPOINTS-1:0]    allocate_mask_a;
-  logic [CHECKPOINTS-1:0]    release_mask;
-  logic [CHECKPOINTS-1:0] checkpoint_valid_next;
-  logic                   checkpoint_valid_enable;
+  logic [   CHECKPOINTS-1:0] allocate_mask_a;
+  logic [   CHECKPOINTS-1:0] release_mask;
+  logic [   CHECKPOINTS-1:0] checkpoint_valid_next;
+  logic                      checkpoint_valid_enable;
 
   // Pad to a power of two so no index can pass the end
-  assign live_padded = (2**TAG_INDEX_W)'(boq_live_q);
+  assign live_padded = (2 ** TAG_INDEX_W)'(boq_live_q);
 
   // Owners are released one cycle after their tag leaves the queue, which
   // is before the tag can be handed out again.
@@ -300,14 +300,14 @@ module ebr_checkpoint_store
     end
   end
 
-  logic [WIDTH-1:0]         slot_write_a;
+  logic         [WIDTH-1:0] slot_write_a;
   destination_t [WIDTH-1:0] slot_destination_a;
 
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
       slot_write_a[slot] = rename_checkpoint_group_a.slot[slot].valid &
                            rename_checkpoint_group_a.slot[slot].destination_valid;
-      slot_destination_a[slot].logical  = rename_checkpoint_group_a.slot[slot].destination_logical;
+      slot_destination_a[slot].logical = rename_checkpoint_group_a.slot[slot].destination_logical;
       slot_destination_a[slot].physical = rename_checkpoint_group_a.slot[slot].destination_physical;
     end
   end
@@ -331,11 +331,11 @@ module ebr_checkpoint_store
   // ==========================================================================
   // Capture and map update (cycle a+1)
   // ==========================================================================
-  rename_map_t             group_map;
-  rename_map_t             capture_map;
-  logic [SLOT_COUNT_W-1:0] capture_writes;
-  checkpoint_t             capture_data;
-  logic                    speculative_map_enable;
+  rename_map_t                    group_map;
+  rename_map_t                    capture_map;
+  logic        [SLOT_COUNT_W-1:0] capture_writes;
+  checkpoint_t                    capture_data;
+  logic                           speculative_map_enable;
 
   // The map still holds the state before the group, so the snapshot is that
   // map with slots up to the owner laid over it, later slots winning.
@@ -348,7 +348,7 @@ module ebr_checkpoint_store
         group_map[group_destination_q[slot].logical] = group_destination_q[slot].physical;
         if (SLOT_W'(slot) <= capture_slot_q) begin
           capture_map[group_destination_q[slot].logical] = group_destination_q[slot].physical;
-          capture_writes = capture_writes + SLOT_COUNT_W'(1);
+          capture_writes                                 = capture_writes + SLOT_COUNT_W'(1);
         end
       end
     end
@@ -359,7 +359,7 @@ module ebr_checkpoint_store
 
   // A restore replaces the map and drops the registered group, which the
   // recovery behind the restore has squashed.
-  assign speculative_map_enable = walker_restore_q.valid | (group_write_q != '0);
+  assign speculative_map_enable     = walker_restore_q.valid | (group_write_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,9 +378,9 @@ module ebr_checkpoint_store
 
   logic [2**CHECKPOINT_W-1:0] valid_padded;
   tag_t [2**CHECKPOINT_W-1:0] owner_padded;
-  logic [LEAVES-1:0]          candidate_hit_r2;
+  logic [         LEAVES-1:0] candidate_hit_r2;
   logic                       restore_read_r2;
-  logic [CHECKPOINT_W-1:0]    restore_address_r2;
+  logic [   CHECKPOINT_W-1:0] restore_address_r2;
   logic                       restore_hit_r2;
   logic                       unused_recovery;
 
@@ -393,7 +393,7 @@ module ebr_checkpoint_store
                              walker_restore_q.freelist_head};
 
   // Ids past the last checkpoint read as not valid
-  assign valid_padded = (2**CHECKPOINT_W)'(checkpoint_valid_q);
+  assign valid_padded = (2 ** CHECKPOINT_W)'(checkpoint_valid_q);
 
   always_comb begin
     owner_padded = '0;

@@ -6,25 +6,25 @@ module ebr_event_collector
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Event ports
-  input  event_t [EVENT_PORTS-1:0]     core_collector_event_e1,
+  input event_t [EVENT_PORTS-1:0] core_collector_event_e1,
 
   // Configuration and branch state
-  input  collector_config_t            csr_collector_config_q,
-  input  branch_position_t             boq_oldest_unresolved_q,
+  input collector_config_t csr_collector_config_q,
+  input branch_position_t  boq_oldest_unresolved_q,
 
   // Recovery decided in R2
-  input  recovery_t                    resolve_recovery_r2,
-  input  branch_record_t               boq_resolve_record_r2,
-  input  logic                         rob_flush,
+  input recovery_t      resolve_recovery_r2,
+  input branch_record_t boq_resolve_record_r2,
+  input logic           rob_flush,
 
   // Taken event and statistics
-  output accepted_event_t              collector_early_event_e1,
-  output logic                         collector_csr_false_alarm_q,
-  output logic [EVENT_COUNT_W-1:0]     collector_csr_dropped_q
+  output accepted_event_t                     collector_early_event_e1,
+  output logic                                collector_csr_false_alarm_q,
+  output logic            [EVENT_COUNT_W-1:0] collector_csr_dropped_q
 );
 
   // ==========================================================================
@@ -70,15 +70,15 @@ module ebr_event_collector
   // ==========================================================================
   // Mispredict under mispredict
   // ==========================================================================
-  logic                   oldest_valid_q;
-  tag_t                   oldest_tag_q;
-  logic                   oldest_changed;
-  logic                   nested_qualifies_r2;
-  logic [THRESHOLD_W-1:0] nested_count_q;
-  logic [THRESHOLD_W-1:0] nested_count_base;
-  logic [THRESHOLD_W:0]   nested_count_next;
-  logic                   nested_raise_r2;
-  nested_event_t          nested_event_q;
+  logic                            oldest_valid_q;
+  tag_t                            oldest_tag_q;
+  logic                            oldest_changed;
+  logic                            nested_qualifies_r2;
+  logic          [THRESHOLD_W-1:0] nested_count_q;
+  logic          [THRESHOLD_W-1:0] nested_count_base;
+  logic          [  THRESHOLD_W:0] nested_count_next;
+  logic                            nested_raise_r2;
+  nested_event_t                   nested_event_q;
 
   assign oldest_changed = (boq_oldest_unresolved_q.valid != oldest_valid_q)
                         | (boq_oldest_unresolved_q.valid
@@ -87,7 +87,9 @@ module ebr_event_collector
   assign nested_qualifies_r2 = recovery_decided_r2
                              & ~resolve_recovery_r2.early
                              & boq_oldest_unresolved_q.valid
-                             & tag_older(boq_oldest_unresolved_q.tag, resolve_recovery_r2.tag);
+                             & tag_older(
+    boq_oldest_unresolved_q.tag, resolve_recovery_r2.tag
+  );
 
   assign nested_count_base = oldest_changed ? '0 : nested_count_q;
   assign nested_count_next = {1'b0, nested_count_base} + (THRESHOLD_W + 1)'(nested_qualifies_r2);
@@ -181,15 +183,14 @@ module ebr_event_collector
   always_comb begin
     for (int source = 0; source < EVENT_SOURCES; source++) begin
       class_accepted[source] = csr_collector_config_q.class_enable[source_e1[source].event_class];
-      if (source != NESTED_SOURCE
-          && source_e1[source].event_class == EVENT_MISPREDICT_NESTED) begin
+      if (source != NESTED_SOURCE && source_e1[source].event_class == EVENT_MISPREDICT_NESTED) begin
         class_accepted[source] = 1'b0;
       end
 
       case (source_e1[source].event_class)
         EVENT_NULL_PAGE: begin
-          limit_accepted[source] = address_below(source_e1[source].address,
-                                                 csr_collector_config_q.null_page_limit);
+          limit_accepted[source] =
+            address_below(source_e1[source].address, csr_collector_config_q.null_page_limit);
         end
         EVENT_TLB_MISSES: begin
           limit_accepted[source] = source_e1[source].tlb_misses
@@ -202,22 +203,23 @@ module ebr_event_collector
 
       history_squashed[source] = 1'b0;
       for (int depth = 0; depth < HISTORY_DEPTH; depth++) begin
-        if (recovery_history_q[depth].valid
-            && rob_older(recovery_history_q[depth].rob, source_e1[source].rob)) begin
+        if (recovery_history_q[depth].valid && rob_older(
+            recovery_history_q[depth].rob, source_e1[source].rob
+          )) begin
           history_squashed[source] = 1'b1;
         end
       end
 
-      current_squashed[source] = recovery_decided_r2
-                               & rob_older(resolve_recovery_r2.rob, source_e1[source].rob);
+      current_squashed[source] = recovery_decided_r2 &
+        rob_older(resolve_recovery_r2.rob, source_e1[source].rob);
 
-      no_older_branch[source] = ~boq_oldest_unresolved_q.valid
-                              | ~rob_older(boq_oldest_unresolved_q.rob, source_e1[source].rob);
+      no_older_branch[source] = ~boq_oldest_unresolved_q.valid | ~rob_older(
+        boq_oldest_unresolved_q.rob, source_e1[source].rob);
 
       candidate_e1[source] = source_e1[source].valid & class_accepted[source]
                            & limit_accepted[source] & ~history_squashed[source];
-      kept_e1[source]      = candidate_e1[source] & ~current_squashed[source];
-      left_e1[source]      = kept_e1[source] & ~rob_flush;
+      kept_e1[source] = candidate_e1[source] & ~current_squashed[source];
+      left_e1[source] = kept_e1[source] & ~rob_flush;
     end
   end
 
@@ -279,8 +281,8 @@ module ebr_event_collector
   always_comb begin
     picked_e1 = '0;
     for (int source = 0; source < EVENT_SOURCES; source++) begin
-      picked_e1 = picked_e1
-                | (source_fields[source] & {$bits(accepted_event_t){pick_onehot[source]}});
+      picked_e1 = picked_e1 |
+        (source_fields[source] & {$bits(accepted_event_t) {pick_onehot[source]}});
     end
   end
 

@@ -12,17 +12,17 @@ module ebr_ram_1r1w #(
   parameter  bit          MACROS    = 1'b0,
   localparam int unsigned ADDRESS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                 clk_i,
+  input logic clk_i,
 
   // Read port
   input  logic                 read_enable_i,
   input  logic [ADDRESS_W-1:0] read_address_i,
-  output logic [WIDTH-1:0]     read_data_o,
+  output logic [    WIDTH-1:0] read_data_o,
 
   // Write port
-  input  logic                 write_enable_i,
-  input  logic [ADDRESS_W-1:0] write_address_i,
-  input  logic [WIDTH-1:0]     write_data_i
+  input logic                 write_enable_i,
+  input logic [ADDRESS_W-1:0] write_address_i,
+  input logic [    WIDTH-1:0] write_data_i
 );
 
   if (!MACROS) begin : g_flops
@@ -30,9 +30,9 @@ module ebr_ram_1r1w #(
     // ========================================================================
     // Flop array
     // ========================================================================
-    logic [WIDTH-1:0]                    memory_q [DEPTH];
-    logic [2**ADDRESS_W-1:0][WIDTH-1:0]  memory_view;
-    logic [WIDTH-1:0]                    read_data_q;
+    logic [       WIDTH-1:0]            memory_q    [DEPTH];
+    logic [2**ADDRESS_W-1:0][WIDTH-1:0] memory_view;
+    logic [       WIDTH-1:0]            read_data_q;
 
     always_ff @(posedge clk_i) begin
       if (write_enable_i) begin
@@ -41,7 +41,7 @@ module ebr_ram_1r1w #(
     end
 
     // Addresses past the last word read zero instead of running off the array
-    for (genvar word = 0; word < 2**ADDRESS_W; word++) begin : g_view
+    for (genvar word = 0; word < 2 ** ADDRESS_W; word++) begin : g_view
       if (word < DEPTH) begin : g_word
         assign memory_view[word] = memory_q[word];
       end else begin : g_pad
@@ -62,22 +62,22 @@ module ebr_ram_1r1w #(
     // ========================================================================
     // ASAP7 fakeregfile_32x46 tiles
     // ========================================================================
-    localparam int unsigned MACRO_DEPTH     = 32;
-    localparam int unsigned MACRO_WIDTH     = 46;
+    localparam int unsigned MACRO_DEPTH = 32;
+    localparam int unsigned MACRO_WIDTH = 46;
     localparam int unsigned MACRO_ADDRESS_W = 5;
-    localparam int unsigned COLUMNS         = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROWS            = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned ROW_W           = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned FULL_ADDRESS_W  = MACRO_ADDRESS_W + ROW_W;
-    localparam int unsigned PADDED_WIDTH    = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned FULL_ADDRESS_W = MACRO_ADDRESS_W + ROW_W;
+    localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
-    logic [FULL_ADDRESS_W-1:0]          read_address_full;
-    logic [FULL_ADDRESS_W-1:0]          write_address_full;
-    logic [ROW_W-1:0]                   read_row;
-    logic [ROW_W-1:0]                   write_row;
-    logic [ROW_W-1:0]                   read_row_q;
-    logic [PADDED_WIDTH-1:0]            write_data_padded;
-    logic [2**ROW_W-1:0][PADDED_WIDTH-1:0] row_read_data;
+    logic [FULL_ADDRESS_W-1:0]                   read_address_full;
+    logic [FULL_ADDRESS_W-1:0]                   write_address_full;
+    logic [         ROW_W-1:0]                   read_row;
+    logic [         ROW_W-1:0]                   write_row;
+    logic [         ROW_W-1:0]                   read_row_q;
+    logic [  PADDED_WIDTH-1:0]                   write_data_padded;
+    logic [      2**ROW_W-1:0][PADDED_WIDTH-1:0] row_read_data;
 
     assign read_address_full  = FULL_ADDRESS_W'(read_address_i);
     assign write_address_full = FULL_ADDRESS_W'(write_address_i);
@@ -117,7 +117,7 @@ module ebr_ram_1r1w #(
     assign read_data_o = row_read_data[read_row_q][WIDTH-1:0];
 
     // Row numbers past the last row read zero
-    for (genvar row = ROWS; row < 2**ROW_W; row++) begin : g_empty_row
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_empty_row
       assign row_read_data[row] = '0;
     end
 

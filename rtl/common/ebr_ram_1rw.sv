@@ -15,8 +15,8 @@ module ebr_ram_1rw #(
   input  logic                 enable_i,
   input  logic                 write_i,
   input  logic [ADDRESS_W-1:0] address_i,
-  input  logic [WIDTH-1:0]     write_data_i,
-  output logic [WIDTH-1:0]     read_data_o
+  input  logic [    WIDTH-1:0] write_data_i,
+  output logic [    WIDTH-1:0] read_data_o
 );
 
   logic read_enable;
@@ -31,9 +31,9 @@ module ebr_ram_1rw #(
     // The address of a read is registered and the array is read in the next
     // cycle, so the wide read mux stays out of the address cycle. No write
     // can come between the two, because the read cycle itself is not one.
-    logic [WIDTH-1:0]                    memory_q [DEPTH];
-    logic [2**ADDRESS_W-1:0][WIDTH-1:0]  memory_view;
-    logic [ADDRESS_W-1:0]                read_address_q;
+    logic [       WIDTH-1:0]            memory_q       [DEPTH];
+    logic [2**ADDRESS_W-1:0][WIDTH-1:0] memory_view;
+    logic [   ADDRESS_W-1:0]            read_address_q;
 
     always_ff @(posedge clk_i) begin
       if (enable_i && write_i) begin
@@ -42,7 +42,7 @@ module ebr_ram_1rw #(
     end
 
     // Addresses past the last word read zero instead of running off the array
-    for (genvar word = 0; word < 2**ADDRESS_W; word++) begin : g_view
+    for (genvar word = 0; word < 2 ** ADDRESS_W; word++) begin : g_view
       if (word < DEPTH) begin : g_word
         assign memory_view[word] = memory_q[word];
       end else begin : g_pad
@@ -63,20 +63,20 @@ module ebr_ram_1rw #(
     // ========================================================================
     // ASAP7 fakeram7_256x32 tiles
     // ========================================================================
-    localparam int unsigned MACRO_DEPTH     = 256;
-    localparam int unsigned MACRO_WIDTH     = 32;
+    localparam int unsigned MACRO_DEPTH = 256;
+    localparam int unsigned MACRO_WIDTH = 32;
     localparam int unsigned MACRO_ADDRESS_W = 8;
-    localparam int unsigned COLUMNS         = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROWS            = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned ROW_W           = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned FULL_ADDRESS_W  = MACRO_ADDRESS_W + ROW_W;
-    localparam int unsigned PADDED_WIDTH    = COLUMNS * MACRO_WIDTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned FULL_ADDRESS_W = MACRO_ADDRESS_W + ROW_W;
+    localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
-    logic [FULL_ADDRESS_W-1:0]          address_full;
-    logic [ROW_W-1:0]                   row_select;
-    logic [ROW_W-1:0]                   read_row_q;
-    logic [PADDED_WIDTH-1:0]            write_data_padded;
-    logic [2**ROW_W-1:0][PADDED_WIDTH-1:0] row_read_data;
+    logic [FULL_ADDRESS_W-1:0]                   address_full;
+    logic [         ROW_W-1:0]                   row_select;
+    logic [         ROW_W-1:0]                   read_row_q;
+    logic [  PADDED_WIDTH-1:0]                   write_data_padded;
+    logic [      2**ROW_W-1:0][PADDED_WIDTH-1:0] row_read_data;
 
     assign address_full      = FULL_ADDRESS_W'(address_i);
     assign row_select        = address_full[FULL_ADDRESS_W-1:MACRO_ADDRESS_W];
@@ -109,7 +109,7 @@ module ebr_ram_1rw #(
     assign read_data_o = row_read_data[read_row_q][WIDTH-1:0];
 
     // Row numbers past the last row read zero
-    for (genvar row = ROWS; row < 2**ROW_W; row++) begin : g_empty_row
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_empty_row
       assign row_read_data[row] = '0;
     end
 

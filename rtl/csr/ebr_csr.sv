@@ -19,42 +19,42 @@ module ebr_csr
   // Register map
   // ==========================================================================
   typedef logic [CSR_ADDRESS_W-1:0] csr_address_t;
-  typedef logic [CSR_DATA_W-1:0]    csr_data_t;
+  typedef logic [CSR_DATA_W-1:0] csr_data_t;
 
-  localparam csr_address_t CONTROL_ADDRESS         = 12'h000;
+  localparam csr_address_t CONTROL_ADDRESS = 12'h000;
   localparam csr_address_t NULL_PAGE_LIMIT_ADDRESS = 12'h008;
-  localparam csr_address_t THRESHOLDS_ADDRESS      = 12'h010;
-  localparam csr_address_t COUNTER_BASE_ADDRESS    = 12'h100;
-  localparam int unsigned  REGISTER_BYTES          = CSR_DATA_W / 8;
+  localparam csr_address_t THRESHOLDS_ADDRESS = 12'h010;
+  localparam csr_address_t COUNTER_BASE_ADDRESS = 12'h100;
+  localparam int unsigned REGISTER_BYTES = CSR_DATA_W / 8;
 
-  localparam int unsigned COUNTER_MISPREDICTS     = 0;
-  localparam int unsigned COUNTER_RESTORES        = 1;
-  localparam int unsigned COUNTER_WALKS           = 2;
-  localparam int unsigned COUNTER_EARLY           = 3;
+  localparam int unsigned COUNTER_MISPREDICTS = 0;
+  localparam int unsigned COUNTER_RESTORES = 1;
+  localparam int unsigned COUNTER_WALKS = 2;
+  localparam int unsigned COUNTER_EARLY = 3;
   localparam int unsigned COUNTER_EARLY_CONFIRMED = 4;
-  localparam int unsigned COUNTER_EARLY_UNDONE    = 5;
-  localparam int unsigned COUNTER_FALSE_ALARMS    = 6;
-  localparam int unsigned COUNTER_EVENTS_DROPPED  = 7;
-  localparam int unsigned COUNTER_NO_RECORD       = 8;
-  localparam int unsigned COUNTERS                = 9;
+  localparam int unsigned COUNTER_EARLY_UNDONE = 5;
+  localparam int unsigned COUNTER_FALSE_ALARMS = 6;
+  localparam int unsigned COUNTER_EVENTS_DROPPED = 7;
+  localparam int unsigned COUNTER_NO_RECORD = 8;
+  localparam int unsigned COUNTERS = 9;
 
   // Control bit positions
-  localparam int unsigned EARLY_ENABLE_BIT        = 0;
-  localparam int unsigned CLASS_ENABLE_LSB        = 8;
-  localparam int unsigned NESTED_THRESHOLD_LSB    = 0;
-  localparam int unsigned TLB_THRESHOLD_LSB       = 8;
+  localparam int unsigned EARLY_ENABLE_BIT = 0;
+  localparam int unsigned CLASS_ENABLE_LSB = 8;
+  localparam int unsigned NESTED_THRESHOLD_LSB = 0;
+  localparam int unsigned TLB_THRESHOLD_LSB = 8;
 
   // Reset values
-  localparam logic                     EARLY_ENABLE_RESET     = 1'b1;
-  localparam logic [EVENT_CLASSES-1:0] CLASS_ENABLE_RESET     = '1;
-  localparam logic [ADDRESS_W-1:0]     NULL_PAGE_LIMIT_RESET  = 64'h0000_0000_0000_1000;
-  localparam logic [THRESHOLD_W-1:0]   NESTED_THRESHOLD_RESET = 4'd3;
-  localparam logic [TLB_MISS_W-1:0]    TLB_THRESHOLD_RESET    = 4'd4;
+  localparam logic EARLY_ENABLE_RESET = 1'b1;
+  localparam logic [EVENT_CLASSES-1:0] CLASS_ENABLE_RESET = '1;
+  localparam logic [ADDRESS_W-1:0] NULL_PAGE_LIMIT_RESET = 64'h0000_0000_0000_1000;
+  localparam logic [THRESHOLD_W-1:0] NESTED_THRESHOLD_RESET = 4'd3;
+  localparam logic [TLB_MISS_W-1:0] TLB_THRESHOLD_RESET = 4'd4;
 
   // Only the low byte of a counter adds the count of the cycle. The upper
   // bits pick a precomputed increment on its carry, because the statistics
   // arrive late in R2 and a full 64-bit add after them is too long.
-  localparam int unsigned COUNTER_LOW_W           = 8;
+  localparam int unsigned COUNTER_LOW_W = 8;
 
   // ==========================================================================
   // Request decode
@@ -66,8 +66,8 @@ module ebr_csr
   logic                thresholds_select;
   logic [COUNTERS-1:0] counter_select;
 
-  assign read_accept  = csr_ebr_request_i.valid & csr_ready_q & ~csr_ebr_request_i.write;
-  assign write_accept = csr_ebr_request_i.valid & csr_ready_q & csr_ebr_request_i.write;
+  assign read_accept            = csr_ebr_request_i.valid & csr_ready_q & ~csr_ebr_request_i.write;
+  assign write_accept           = csr_ebr_request_i.valid & csr_ready_q & csr_ebr_request_i.write;
 
   assign control_select         = csr_ebr_request_i.address == CONTROL_ADDRESS;
   assign null_page_limit_select = csr_ebr_request_i.address == NULL_PAGE_LIMIT_ADDRESS;
@@ -106,8 +106,7 @@ module ebr_csr
     end else begin
       if (write_accept && control_select) begin
         csr_config_q.early_enable <= csr_ebr_request_i.write_data[EARLY_ENABLE_BIT];
-        csr_config_q.class_enable <=
-            csr_ebr_request_i.write_data[CLASS_ENABLE_LSB+:EVENT_CLASSES];
+        csr_config_q.class_enable <= csr_ebr_request_i.write_data[CLASS_ENABLE_LSB+:EVENT_CLASSES];
       end
       if (write_accept && null_page_limit_select) begin
         csr_config_q.null_page_limit <= csr_ebr_request_i.write_data[ADDRESS_W-1:0];
@@ -115,8 +114,7 @@ module ebr_csr
       if (write_accept && thresholds_select) begin
         csr_config_q.nested_threshold <=
             csr_ebr_request_i.write_data[NESTED_THRESHOLD_LSB+:THRESHOLD_W];
-        csr_config_q.tlb_threshold <=
-            csr_ebr_request_i.write_data[TLB_THRESHOLD_LSB+:TLB_MISS_W];
+        csr_config_q.tlb_threshold <= csr_ebr_request_i.write_data[TLB_THRESHOLD_LSB+:TLB_MISS_W];
       end
     end
   end
@@ -124,11 +122,11 @@ module ebr_csr
   // ==========================================================================
   // Statistics counters
   // ==========================================================================
-  logic [COUNTERS-1:0][EVENT_COUNT_W-1:0] counter_step;
-  logic [COUNTERS-1:0]                    counter_write;
-  logic [COUNTERS-1:0]                    counter_enable;
-  csr_data_t [COUNTERS-1:0]               counter_next;
-  csr_data_t [COUNTERS-1:0]               counter_q;
+  logic      [COUNTERS-1:0][EVENT_COUNT_W-1:0] counter_step;
+  logic      [COUNTERS-1:0]                    counter_write;
+  logic      [COUNTERS-1:0]                    counter_enable;
+  csr_data_t [COUNTERS-1:0]                    counter_next;
+  csr_data_t [COUNTERS-1:0]                    counter_q;
 
   always_comb begin
     counter_step                          = '0;
@@ -145,7 +143,7 @@ module ebr_csr
 
   // Count or load
   always_comb begin
-    logic [COUNTER_LOW_W:0]            low_sum;
+    logic [             COUNTER_LOW_W:0] low_sum;
     logic [CSR_DATA_W-COUNTER_LOW_W-1:0] high_next;
     for (int counter = 0; counter < COUNTERS; counter++) begin
       low_sum   = {1'b0, counter_q[counter][COUNTER_LOW_W-1:0]}
@@ -155,7 +153,7 @@ module ebr_csr
         high_next = high_next + 1'b1;
       end
 
-      counter_write[counter]  = write_accept & counter_select[counter];
+      counter_write[counter] = write_accept & counter_select[counter];
       counter_enable[counter] = counter_write[counter] | (counter_step[counter] != '0);
       counter_next[counter]   = counter_write[counter] ? csr_ebr_request_i.write_data
                                                        : {high_next, low_sum[COUNTER_LOW_W-1:0]};
@@ -182,13 +180,13 @@ module ebr_csr
   csr_data_t read_data;
 
   always_comb begin
-    control_value                                        = '0;
-    control_value[EARLY_ENABLE_BIT]                      = csr_config_q.early_enable;
-    control_value[CLASS_ENABLE_LSB+:EVENT_CLASSES]       = csr_config_q.class_enable;
+    control_value                                       = '0;
+    control_value[EARLY_ENABLE_BIT]                     = csr_config_q.early_enable;
+    control_value[CLASS_ENABLE_LSB+:EVENT_CLASSES]      = csr_config_q.class_enable;
 
-    thresholds_value                                     = '0;
-    thresholds_value[NESTED_THRESHOLD_LSB+:THRESHOLD_W]  = csr_config_q.nested_threshold;
-    thresholds_value[TLB_THRESHOLD_LSB+:TLB_MISS_W]      = csr_config_q.tlb_threshold;
+    thresholds_value                                    = '0;
+    thresholds_value[NESTED_THRESHOLD_LSB+:THRESHOLD_W] = csr_config_q.nested_threshold;
+    thresholds_value[TLB_THRESHOLD_LSB+:TLB_MISS_W]     = csr_config_q.tlb_threshold;
   end
 
   // Selects are one-hot, so an AND-OR mux replaces a priority chain

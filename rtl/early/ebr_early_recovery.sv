@@ -6,46 +6,46 @@ module ebr_early_recovery
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Accepted event and configuration
-  input  accepted_event_t                        collector_early_event_e1,
-  input  collector_config_t                      csr_early_config_q,
+  input accepted_event_t   collector_early_event_e1,
+  input collector_config_t csr_early_config_q,
 
   // Rename log
-  input  rob_t                                   walker_early_rob_head_q,
-  output rob_t                                   early_walker_rob_e2,
-  input  log_entry_t                             walker_early_entry_e2,
+  input  rob_t       walker_early_rob_head_q,
+  output rob_t       early_walker_rob_e2,
+  input  log_entry_t walker_early_entry_e2,
 
   // Branch order queue
-  output tag_t                                   early_boq_tag_e2,
-  input  branch_record_t                         boq_early_record_e2,
-  input  branch_state_e                          boq_early_state_e2,
-  input  tag_mask_t                              boq_live_q,
-  input  branch_record_t                         boq_resolve_record_r2,
+  output tag_t           early_boq_tag_e2,
+  input  branch_record_t boq_early_record_e2,
+  input  branch_state_e  boq_early_state_e2,
+  input  tag_mask_t      boq_live_q,
+  input  branch_record_t boq_resolve_record_r2,
 
   // Resolution arbiter
-  input  recovery_t                              resolve_recovery_r2,
-  input  marked_resolution_t [PORTS-1:0]         resolve_early_marked_r1,
-  input  logic                                   rob_flush,
-  output early_candidate_t                       early_resolve_candidate_q,
+  input  recovery_t                      resolve_recovery_r2,
+  input  marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
+  input  logic                           rob_flush,
+  output early_candidate_t               early_resolve_candidate_q,
 
   // Statistics
-  output logic                                   early_csr_no_record_q
+  output logic early_csr_no_record_q
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
-  localparam int unsigned ENTRY_W            = DISTANCE_W + CONFIDENCE_W;
+  localparam int unsigned ENTRY_W = DISTANCE_W + CONFIDENCE_W;
   localparam int unsigned PREDICT_CONFIDENCE = 2;
-  localparam int unsigned TAG_SPAN           = 2 ** TAG_INDEX_W;
+  localparam int unsigned TAG_SPAN = 2 ** TAG_INDEX_W;
 
   typedef logic [DISTANCE_INDEX_W-1:0] distance_index_t;
-  typedef logic [TARGET_INDEX_W-1:0]   target_index_t;
-  typedef logic [DISTANCE_W-1:0]       distance_t;
-  typedef logic [CONFIDENCE_W-1:0]     confidence_t;
+  typedef logic [TARGET_INDEX_W-1:0] target_index_t;
+  typedef logic [DISTANCE_W-1:0] distance_t;
+  typedef logic [CONFIDENCE_W-1:0] confidence_t;
 
   typedef enum logic [1:0] {
     RECORD_FREE    = 2'd0,
@@ -82,9 +82,8 @@ module ebr_early_recovery
     return (value == '0) ? value : value - 1'b1;
   endfunction
 
-  function automatic distance_entry_t train_squash(input distance_entry_t old,
-                                                   input distance_t       distance,
-                                                   input logic            same_distance);
+  function automatic distance_entry_t train_squash(
+    input distance_entry_t old, input distance_t distance, input logic same_distance);
     distance_entry_t result;
     result.valid = 1'b1;
     if (!old.valid) begin
@@ -111,7 +110,7 @@ module ebr_early_recovery
     end else begin
       result.index = ROB_INDEX_W'({1'b0, from.index} + (ROB_INDEX_W + 1)'(ROB_ENTRIES)
                                   - (ROB_INDEX_W + 1)'(step));
-      result.wrap  = ~from.wrap;
+      result.wrap = ~from.wrap;
     end
     return result;
   endfunction
@@ -119,8 +118,7 @@ module ebr_early_recovery
   // Tells whether the low DISTANCE_W bits of rob_distance(branch, event) equal
   // the distance, with the subtraction on the event side. The recovery's
   // branch arrives late, so it meets only the final compare.
-  function automatic logic distance_matches(input rob_t      branch,
-                                            input rob_t      event_rob,
+  function automatic logic distance_matches(input rob_t branch, input rob_t event_rob,
                                             input distance_t distance);
     distance_t same_lap;
     distance_t other_lap;
@@ -164,21 +162,21 @@ module ebr_early_recovery
   // Oldest event first, lower record on a tie. Event numbers of waiting
   // writes can be stale, so the order may not be total; the lowest waiting
   // record then goes instead to keep the writes moving.
-  logic [EVENT_RECORDS-1:0][EVENT_RECORDS-1:0] write_beats;
-  logic [EVENT_RECORDS-1:0]                    oldest_write;
-  logic [EVENT_RECORDS-1:0]                    lowest_write;
-  logic [EVENT_RECORDS-1:0]                    write_onehot;
-  event_record_t                               write_record;
+  logic          [EVENT_RECORDS-1:0][EVENT_RECORDS-1:0] write_beats;
+  logic          [EVENT_RECORDS-1:0]                    oldest_write;
+  logic          [EVENT_RECORDS-1:0]                    lowest_write;
+  logic          [EVENT_RECORDS-1:0]                    write_onehot;
+  event_record_t                                        write_record;
 
   always_comb begin
     for (int record = 0; record < EVENT_RECORDS; record++) begin
       for (int other = 0; other < EVENT_RECORDS; other++) begin
         if (other < record) begin
-          write_beats[record][other] = rob_older(record_q[record].event_rob,
-                                                 record_q[other].event_rob);
+          write_beats[record][other] =
+            rob_older(record_q[record].event_rob, record_q[other].event_rob);
         end else if (other > record) begin
-          write_beats[record][other] = ~rob_older(record_q[other].event_rob,
-                                                  record_q[record].event_rob);
+          write_beats[record][other] =
+            ~rob_older(record_q[other].event_rob, record_q[record].event_rob);
         end else begin
           write_beats[record][other] = 1'b1;
         end
@@ -207,7 +205,7 @@ module ebr_early_recovery
   always_comb begin
     write_record = '0;
     for (int record = 0; record < EVENT_RECORDS; record++) begin
-      write_record |= record_q[record] & {$bits(event_record_t){write_onehot[record]}};
+      write_record |= record_q[record] & {$bits(event_record_t) {write_onehot[record]}};
     end
   end
 
@@ -226,8 +224,7 @@ module ebr_early_recovery
                                                     ^ collector_early_event_e1.folded_history);
   assign lookup_target_index_e1 = lookup_index_e1[TARGET_INDEX_W-1:0];
 
-  assign lookup_e1 = collector_early_event_e1.valid & ~(records_busy & write_waiting)
-                   & ~rob_flush;
+  assign lookup_e1 = collector_early_event_e1.valid & ~(records_busy & write_waiting) & ~rob_flush;
 
   // Port controls with the event valid last
   // The event valid is formed behind this cycle's recovery in the collector.
@@ -247,7 +244,7 @@ module ebr_early_recovery
   assign event_target_write_e1 = event_write_e1 & write_record.target_write;
   assign idle_target_write_e1  = idle_write_e1 & write_record.target_write;
 
-  assign write_e1 = event_valid_e1 ? event_write_e1 : idle_write_e1;
+  assign write_e1              = event_valid_e1 ? event_write_e1 : idle_write_e1;
 
   // ==========================================================================
   // Valid bit updates
@@ -279,10 +276,10 @@ module ebr_early_recovery
   // ==========================================================================
   // Distance table
   // ==========================================================================
-  logic [DISTANCE_ENTRIES-1:0] distance_valid_q;
-  logic [ENTRY_W-1:0]          distance_read_e2;
-  logic                        distance_ram_enable;
-  distance_index_t             distance_ram_address;
+  logic            [DISTANCE_ENTRIES-1:0] distance_valid_q;
+  logic            [         ENTRY_W-1:0] distance_read_e2;
+  logic                                   distance_ram_enable;
+  distance_index_t                        distance_ram_address;
 
   assign distance_ram_enable  = ~rob_flush & (event_valid_e1 | write_waiting);
   assign distance_ram_address = write_e1 ? write_record.index : lookup_index_e1;
@@ -311,13 +308,13 @@ module ebr_early_recovery
   // ==========================================================================
   // Indirect-target table
   // ==========================================================================
-  logic [TARGET_ENTRIES-1:0] target_valid_q;
-  pc_t                       target_read_e2;
-  logic                      target_write_e1;
-  logic                      target_ram_enable;
-  target_index_t             target_ram_address;
+  logic          [TARGET_ENTRIES-1:0] target_valid_q;
+  pc_t                                target_read_e2;
+  logic                               target_write_e1;
+  logic                               target_ram_enable;
+  target_index_t                      target_ram_address;
 
-  assign target_write_e1    = event_valid_e1 ? event_target_write_e1 : idle_target_write_e1;
+  assign target_write_e1 = event_valid_e1 ? event_target_write_e1 : idle_target_write_e1;
   assign target_ram_enable  = event_valid_e1
       ? ~rob_flush & (~(records_busy & write_waiting) | write_record.target_write)
       : idle_target_write_e1;
@@ -394,10 +391,8 @@ module ebr_early_recovery
 
   always_comb begin
     entry_e2.valid      = lookup_valid_e2_q & distance_valid_e2;
-    entry_e2.distance   = distance_read_e2[ENTRY_W-1:CONFIDENCE_W]
-                        & {DISTANCE_W{entry_e2.valid}};
-    entry_e2.confidence = distance_read_e2[CONFIDENCE_W-1:0]
-                        & {CONFIDENCE_W{entry_e2.valid}};
+    entry_e2.distance   = distance_read_e2[ENTRY_W-1:CONFIDENCE_W] & {DISTANCE_W{entry_e2.valid}};
+    entry_e2.confidence = distance_read_e2[CONFIDENCE_W-1:0] & {CONFIDENCE_W{entry_e2.valid}};
   end
 
   assign read_distance_e2 = distance_read_e2[ENTRY_W-1:CONFIDENCE_W]
@@ -406,13 +401,16 @@ module ebr_early_recovery
   assign predict_e2 = entry_e2.valid & lookup_e2_q.enable
                     & (entry_e2.confidence >= CONFIDENCE_W'(PREDICT_CONFIDENCE));
 
-  assign target_rob_e2       = rob_back(lookup_e2_q.rob, read_distance_e2);
+  assign target_rob_e2 = rob_back(lookup_e2_q.rob, read_distance_e2);
   assign early_walker_rob_e2 = target_rob_e2;
 
   assign in_window_e2 = (read_distance_e2 != '0)
                       & ((ROB_INDEX_W + 1)'(read_distance_e2) < (ROB_INDEX_W + 1)'(ROB_ENTRIES))
-                      & ~rob_older(target_rob_e2, walker_early_rob_head_q)
-                      & ~rob_older(lookup_e2_q.rob, walker_early_rob_head_q);
+                      & ~rob_older(
+    target_rob_e2, walker_early_rob_head_q
+  ) & ~rob_older(
+    lookup_e2_q.rob, walker_early_rob_head_q
+  );
 
   // ==========================================================================
   // E2: target branch and new path
@@ -420,17 +418,18 @@ module ebr_early_recovery
   logic [TAG_SPAN-1:0] live_span_e2;
   logic                squashed_e2;
   logic                path_valid_e2;
-  logic new_taken_e2;
-  pc_t  new_target_e2;
-  logic eligible_e2;
+  logic                new_taken_e2;
+  pc_t                 new_target_e2;
+  logic                eligible_e2;
 
   assign early_boq_tag_e2 = walker_early_entry_e2.tag;
 
   // Tag numbers past TAGS read as not live
   assign live_span_e2 = TAG_SPAN'(boq_live_q);
 
-  assign squashed_e2 = resolve_recovery_r2.valid
-                     & rob_older(resolve_recovery_r2.rob, lookup_e2_q.rob);
+  assign squashed_e2 = resolve_recovery_r2.valid & rob_older(
+    resolve_recovery_r2.rob, lookup_e2_q.rob
+  );
 
   always_comb begin
     path_valid_e2 = 1'b0;
@@ -463,7 +462,7 @@ module ebr_early_recovery
   // E2: record allocation
   // ==========================================================================
   logic [EVENT_RECORDS-1:0] allocate_onehot_e2;
-  logic [RECORD_W-1:0]      allocate_record_e2;
+  logic [     RECORD_W-1:0] allocate_record_e2;
   logic                     allocate_e2;
   logic                     no_record_e2;
 
@@ -478,7 +477,7 @@ module ebr_early_recovery
     end
   end
 
-  assign allocate_e2 = lookup_valid_e2_q & ~records_busy & ~rob_flush;
+  assign allocate_e2  = lookup_valid_e2_q & ~records_busy & ~rob_flush;
 
   assign no_record_e2 = lookup_valid_e2_q & records_busy & ~rob_flush;
 
@@ -534,23 +533,24 @@ module ebr_early_recovery
   // Outcomes are taken in their own stage (R2 for a recovery, R1 for a marked
   // result). Both marked and squashed tags are live, so a plain age compare
   // with the winner stands in for the squash mask bit.
-  logic [EVENT_RECORDS-1:0] own_recovery;
-  logic [EVENT_RECORDS-1:0] event_squashed;
-  logic [EVENT_RECORDS-1:0] event_committed;
-  logic [EVENT_RECORDS-1:0] marked_squashed;
-  logic [EVENT_RECORDS-1:0] marked_open;
-  logic [EVENT_RECORDS-1:0] write_done;
-  logic [EVENT_RECORDS-1:0] marked_match;
-  logic [EVENT_RECORDS-1:0] marked_correct;
-  branch_kind_e             marked_kind   [EVENT_RECORDS];
-  pc_t                      marked_target [EVENT_RECORDS];
-  logic                     recovery_r2;
-  logic                     squash_target_write_r2;
-  distance_entry_t          allocate_update_e2;
+  logic            [EVENT_RECORDS-1:0] own_recovery;
+  logic            [EVENT_RECORDS-1:0] event_squashed;
+  logic            [EVENT_RECORDS-1:0] event_committed;
+  logic            [EVENT_RECORDS-1:0] marked_squashed;
+  logic            [EVENT_RECORDS-1:0] marked_open;
+  logic            [EVENT_RECORDS-1:0] write_done;
+  logic            [EVENT_RECORDS-1:0] marked_match;
+  logic            [EVENT_RECORDS-1:0] marked_correct;
+  branch_kind_e                        marked_kind            [EVENT_RECORDS];
+  pc_t                                 marked_target          [EVENT_RECORDS];
+  logic                                recovery_r2;
+  logic                                squash_target_write_r2;
+  distance_entry_t                     allocate_update_e2;
 
-  assign recovery_r2            = resolve_recovery_r2.valid & ~rob_flush;
-  assign squash_target_write_r2 = ~resolve_recovery_r2.early
-                                & indirect_kind(boq_resolve_record_r2.kind);
+  assign recovery_r2 = resolve_recovery_r2.valid & ~rob_flush;
+  assign squash_target_write_r2 = ~resolve_recovery_r2.early & indirect_kind(
+    boq_resolve_record_r2.kind
+  );
 
   // Outcome of each record
   always_comb begin
@@ -558,20 +558,20 @@ module ebr_early_recovery
       own_recovery[record]    = recovery_r2 & resolve_recovery_r2.early
                               & early_resolve_candidate_q.record_valid
                               & (early_resolve_candidate_q.record == RECORD_W'(record));
-      event_squashed[record]  = recovery_r2
-                              & rob_older(resolve_recovery_r2.rob, record_q[record].event_rob);
+      event_squashed[record] = recovery_r2 &
+        rob_older(resolve_recovery_r2.rob, record_q[record].event_rob);
       event_committed[record] = rob_older(record_q[record].event_rob, walker_early_rob_head_q);
-      marked_squashed[record] = recovery_r2
-                              & tag_older(resolve_recovery_r2.tag, record_q[record].marked_tag);
+      marked_squashed[record] = recovery_r2 &
+        tag_older(resolve_recovery_r2.tag, record_q[record].marked_tag);
       marked_open[record]     = (record_state_q[record] == RECORD_MARKED)
                               & ~marked_squashed[record] & ~rob_flush;
       write_done[record]      = record_write_waiting[record] & write_onehot[record]
                               & (event_valid_e1 ? event_write_e1 : idle_write_e1);
 
-      marked_match[record]   = 1'b0;
+      marked_match[record] = 1'b0;
       marked_correct[record] = 1'b0;
-      marked_kind[record]    = KIND_CONDITIONAL;
-      marked_target[record]  = '0;
+      marked_kind[record] = KIND_CONDITIONAL;
+      marked_target[record] = '0;
       for (int port = PORTS - 1; port >= 0; port--) begin
         if (resolve_early_marked_r1[port].valid
             && (resolve_early_marked_r1[port].record == RECORD_W'(record))
@@ -588,15 +588,19 @@ module ebr_early_recovery
   // A record taken for an event that this cycle's recovery squashes is
   // trained at once
   assign allocate_update_e2 = train_squash(
-      entry_e2,
-      DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, lookup_e2_q.rob)),
-      distance_matches(resolve_recovery_r2.rob, lookup_e2_q.rob, entry_e2.distance));
+    entry_e2,
+    DISTANCE_W'(rob_distance(
+      resolve_recovery_r2.rob, lookup_e2_q.rob
+    )),
+    distance_matches(
+      resolve_recovery_r2.rob, lookup_e2_q.rob, entry_e2.distance)
+  );
 
   // Next state
   always_comb begin
-    record_state_d         = record_state_q;
-    record_d               = record_q;
-    record_load            = '0;
+    record_state_d = record_state_q;
+    record_d       = record_q;
+    record_load    = '0;
 
     for (int record = 0; record < EVENT_RECORDS; record++) begin
       unique case (record_state_q[record])
@@ -619,23 +623,28 @@ module ebr_early_recovery
             record_load[record]         = 1'b1;
             record_d[record].marked_tag = resolve_recovery_r2.tag;
           end else if (event_squashed[record]) begin
-            record_state_d[record]        = RECORD_WRITE;
-            record_load[record]           = 1'b1;
-            record_d[record].update       = train_squash(
-                record_q[record].lookup,
-                DISTANCE_W'(rob_distance(resolve_recovery_r2.rob, record_q[record].event_rob)),
-                distance_matches(resolve_recovery_r2.rob, record_q[record].event_rob,
-                                 record_q[record].lookup.distance));
+            record_state_d[record] = RECORD_WRITE;
+            record_load[record] = 1'b1;
+            record_d[record].update = train_squash(
+              record_q[record].lookup,
+              DISTANCE_W'(rob_distance(
+                resolve_recovery_r2.rob, record_q[record].event_rob
+              )),
+              distance_matches(
+                resolve_recovery_r2.rob,
+                record_q[record].event_rob,
+                record_q[record].lookup.distance)
+            );
             record_d[record].target_write = squash_target_write_r2;
-            record_d[record].target       = resolve_recovery_r2.target;
+            record_d[record].target = resolve_recovery_r2.target;
           end else if (event_committed[record]) begin
             if (record_q[record].lookup.valid) begin
-              record_state_d[record]               = RECORD_WRITE;
-              record_load[record]                  = 1'b1;
-              record_d[record].update              = record_q[record].lookup;
-              record_d[record].update.confidence   =
-                  confidence_down(record_q[record].lookup.confidence);
-              record_d[record].target_write        = 1'b0;
+              record_state_d[record] = RECORD_WRITE;
+              record_load[record] = 1'b1;
+              record_d[record].update = record_q[record].lookup;
+              record_d[record].update.confidence =
+                confidence_down(record_q[record].lookup.confidence);
+              record_d[record].target_write = 1'b0;
             end else begin
               record_state_d[record] = RECORD_FREE;
             end
@@ -665,16 +674,15 @@ module ebr_early_recovery
         record_state_d[record] = RECORD_FREE;
       end
       if (marked_open[record] && marked_match[record]) begin
-        record_state_d[record]             = RECORD_WRITE;
-        record_load[record]                = 1'b1;
-        record_d[record].update            = record_q[record].lookup;
-        record_d[record].update.valid      = 1'b1;
-        record_d[record].update.confidence = marked_correct[record]
-            ? confidence_up(record_q[record].lookup.confidence)
-            : confidence_down(record_q[record].lookup.confidence);
-        record_d[record].target_write      = ~marked_correct[record]
-                                           & indirect_kind(marked_kind[record]);
-        record_d[record].target            = marked_target[record];
+        record_state_d[record] = RECORD_WRITE;
+        record_load[record] = 1'b1;
+        record_d[record].update = record_q[record].lookup;
+        record_d[record].update.valid = 1'b1;
+        record_d[record].update.confidence = marked_correct[record] ? confidence_up(
+          record_q[record].lookup.confidence) : confidence_down(record_q[record].lookup.confidence);
+        record_d[record].target_write = ~marked_correct[record] &
+          indirect_kind(marked_kind[record]);
+        record_d[record].target = marked_target[record];
       end
     end
   end

@@ -6,25 +6,25 @@ module ebr_frontend_repair
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Recovery from the arbiter
-  input  recovery_t              resolve_recovery_r2,
-  input  logic       [PORTS:0]   resolve_winner_onehot_r2,
-  input  pc_t        [PORTS:0]   resolve_frontend_pc_r2,
-  input  logic       [PORTS:0]   resolve_frontend_compressed_r2,
-  input  branch_record_t         boq_resolve_record_r2,
+  input recovery_t                resolve_recovery_r2,
+  input logic           [PORTS:0] resolve_winner_onehot_r2,
+  input pc_t            [PORTS:0] resolve_frontend_pc_r2,
+  input logic           [PORTS:0] resolve_frontend_compressed_r2,
+  input branch_record_t           boq_resolve_record_r2,
 
   // Fetch redirect
-  output redirect_t              frontend_redirect_q
+  output redirect_t frontend_redirect_q
 );
 
   // ==========================================================================
   // Next PC per leaf
   // ==========================================================================
   localparam int unsigned UPPER_PC_W = PC_W - 2;
-  localparam int unsigned LEAVES     = PORTS + 1;
+  localparam int unsigned LEAVES = PORTS + 1;
 
   pc_t [LEAVES-1:0] fall_through_r2;
   pc_t              winner_fall_through_r2;

@@ -9,35 +9,35 @@ package ebr_pkg;
   // --------------------------------------------------------------------------
   // Fixed widths
   // --------------------------------------------------------------------------
-  localparam int unsigned PC_W              = 64;
-  localparam int unsigned FOLDED_HISTORY_W  = 10;
+  localparam int unsigned PC_W = 64;
+  localparam int unsigned FOLDED_HISTORY_W = 10;
   localparam int unsigned HISTORY_POINTER_W = 10;
-  localparam int unsigned PATH_HISTORY_W    = 16;
-  localparam int unsigned RAS_POINTER_W     = 5;
-  localparam int unsigned RAS_ENTRY_W       = 64;
-  localparam int unsigned ADDRESS_W         = 64;
-  localparam int unsigned TLB_MISS_W        = 4;
-  localparam int unsigned CSR_ADDRESS_W     = 12;
-  localparam int unsigned CSR_DATA_W        = 64;
-  localparam int unsigned EVENT_PORTS       = 5;
+  localparam int unsigned PATH_HISTORY_W = 16;
+  localparam int unsigned RAS_POINTER_W = 5;
+  localparam int unsigned RAS_ENTRY_W = 64;
+  localparam int unsigned ADDRESS_W = 64;
+  localparam int unsigned TLB_MISS_W = 4;
+  localparam int unsigned CSR_ADDRESS_W = 12;
+  localparam int unsigned CSR_DATA_W = 64;
+  localparam int unsigned EVENT_PORTS = 5;
 
   // --------------------------------------------------------------------------
   // Derived widths
   // --------------------------------------------------------------------------
-  localparam int unsigned TAG_INDEX_W      = $clog2(TAGS);
-  localparam int unsigned TAG_COUNT_W      = $clog2(TAGS + 1);
-  localparam int unsigned ROB_INDEX_W      = $clog2(ROB_ENTRIES);
-  localparam int unsigned PREG_W           = $clog2(PHYS_REGS);
-  localparam int unsigned LREG_W           = $clog2(LOG_REGS);
-  localparam int unsigned CHECKPOINT_W     = (CHECKPOINTS > 1) ? $clog2(CHECKPOINTS) : 1;
+  localparam int unsigned TAG_INDEX_W = $clog2(TAGS);
+  localparam int unsigned TAG_COUNT_W = $clog2(TAGS + 1);
+  localparam int unsigned ROB_INDEX_W = $clog2(ROB_ENTRIES);
+  localparam int unsigned PREG_W = $clog2(PHYS_REGS);
+  localparam int unsigned LREG_W = $clog2(LOG_REGS);
+  localparam int unsigned CHECKPOINT_W = (CHECKPOINTS > 1) ? $clog2(CHECKPOINTS) : 1;
   localparam int unsigned CHECKPOINT_COUNT_W = $clog2(CHECKPOINTS + 1);
   localparam int unsigned FREELIST_ENTRIES = PHYS_REGS - LOG_REGS;
-  localparam int unsigned FREELIST_W       = $clog2(FREELIST_ENTRIES);
-  localparam int unsigned REPLAY_W         = $clog2(REPLAY_MAX + 2);
-  localparam int unsigned SLOT_W           = (WIDTH > 1) ? $clog2(WIDTH) : 1;
-  localparam int unsigned SLOT_COUNT_W     = $clog2(WIDTH + 1);
-  localparam int unsigned PORT_W           = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int unsigned RECORD_W         = (EVENT_RECORDS > 1) ? $clog2(EVENT_RECORDS) : 1;
+  localparam int unsigned FREELIST_W = $clog2(FREELIST_ENTRIES);
+  localparam int unsigned REPLAY_W = $clog2(REPLAY_MAX + 2);
+  localparam int unsigned SLOT_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
+  localparam int unsigned SLOT_COUNT_W = $clog2(WIDTH + 1);
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned RECORD_W = (EVENT_RECORDS > 1) ? $clog2(EVENT_RECORDS) : 1;
   localparam int unsigned LOG_BANK_ENTRIES = ROB_ENTRIES / WIDTH;
 
   // --------------------------------------------------------------------------
@@ -53,11 +53,11 @@ package ebr_pkg;
     logic [ROB_INDEX_W-1:0] index;
   } rob_t;
 
-  typedef logic [PREG_W-1:0]     preg_t;
-  typedef logic [LREG_W-1:0]     lreg_t;
+  typedef logic [PREG_W-1:0] preg_t;
+  typedef logic [LREG_W-1:0] lreg_t;
   typedef logic [FREELIST_W-1:0] freelist_head_t;
-  typedef logic [TAGS-1:0]       tag_mask_t;
-  typedef logic [PC_W-1:0]       pc_t;
+  typedef logic [TAGS-1:0] tag_mask_t;
+  typedef logic [PC_W-1:0] pc_t;
 
   typedef preg_t [LOG_REGS-1:0] rename_map_t;
 
@@ -236,10 +236,10 @@ package ebr_pkg;
   } checkpoint_t;
 
   typedef struct packed {
-    logic      valid;
-    tag_t      tag;
-    rob_t      rob;
-    cover_t    covering;
+    logic                valid;
+    tag_t                tag;
+    rob_t                rob;
+    cover_t              covering;
     tag_mask_t           squash_mask;
     logic                taken;
     pc_t                 target;
@@ -251,20 +251,20 @@ package ebr_pkg;
   // Early recovery
   // --------------------------------------------------------------------------
   localparam int unsigned DISTANCE_INDEX_W = $clog2(DISTANCE_ENTRIES);
-  localparam int unsigned TARGET_INDEX_W   = $clog2(TARGET_ENTRIES);
-  localparam int unsigned DISTANCE_W       = ROB_INDEX_W;
-  localparam int unsigned CONFIDENCE_W     = 2;
-  localparam int unsigned THRESHOLD_W      = 4;
-  localparam int unsigned EVENT_CLASSES    = 8;
-  localparam int unsigned EVENT_SOURCES    = EVENT_PORTS + 1;
-  localparam int unsigned EVENT_COUNT_W    = $clog2(EVENT_SOURCES + 1);
+  localparam int unsigned TARGET_INDEX_W = $clog2(TARGET_ENTRIES);
+  localparam int unsigned DISTANCE_W = ROB_INDEX_W;
+  localparam int unsigned CONFIDENCE_W = 2;
+  localparam int unsigned THRESHOLD_W = 4;
+  localparam int unsigned EVENT_CLASSES = 8;
+  localparam int unsigned EVENT_SOURCES = EVENT_PORTS + 1;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_SOURCES + 1);
 
   typedef struct packed {
-    logic                    early_enable;
+    logic                     early_enable;
     logic [EVENT_CLASSES-1:0] class_enable;
-    logic [ADDRESS_W-1:0]    null_page_limit;
-    logic [THRESHOLD_W-1:0]  nested_threshold;
-    logic [TLB_MISS_W-1:0]   tlb_threshold;
+    logic [ADDRESS_W-1:0]     null_page_limit;
+    logic [THRESHOLD_W-1:0]   nested_threshold;
+    logic [TLB_MISS_W-1:0]    tlb_threshold;
   } collector_config_t;
 
   typedef struct packed {
@@ -276,9 +276,9 @@ package ebr_pkg;
   } accepted_event_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic [DISTANCE_W-1:0]     distance;
-    logic [CONFIDENCE_W-1:0]   confidence;
+    logic                    valid;
+    logic [DISTANCE_W-1:0]   distance;
+    logic [CONFIDENCE_W-1:0] confidence;
   } distance_entry_t;
 
   typedef struct packed {

@@ -6,54 +6,54 @@ module ebr_resolve
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Resolution ports
-  input  resolution_t    [PORTS-1:0]    execute_resolve_result_r1,
+  input resolution_t [PORTS-1:0] execute_resolve_result_r1,
 
   // Branch order queue
-  output tag_t           [PORTS-1:0]    resolve_boq_tag_r1,
-  input  branch_record_t [PORTS-1:0]    boq_resolve_record_r1,
-  input  branch_state_e  [PORTS-1:0]    boq_resolve_state_r1,
-  output logic           [PORTS-1:0]    resolve_boq_resolved_r1,
-  input  tag_mask_t                     boq_live_q,
-  input  tag_t                          boq_head_q,
-  output tag_t                          resolve_boq_winner_r2,
+  output tag_t           [PORTS-1:0] resolve_boq_tag_r1,
+  input  branch_record_t [PORTS-1:0] boq_resolve_record_r1,
+  input  branch_state_e  [PORTS-1:0] boq_resolve_state_r1,
+  output logic           [PORTS-1:0] resolve_boq_resolved_r1,
+  input  tag_mask_t                  boq_live_q,
+  input  tag_t                       boq_head_q,
+  output tag_t                       resolve_boq_winner_r2,
 
   // Early recovery
-  input  early_candidate_t              early_resolve_candidate_q,
-  output tag_t                          resolve_boq_early_tag_r2,
-  input  branch_record_t                boq_resolve_early_record_r2,
-  input  branch_state_e                 boq_resolve_early_state_r2,
+  input  early_candidate_t               early_resolve_candidate_q,
+  output tag_t                           resolve_boq_early_tag_r2,
+  input  branch_record_t                 boq_resolve_early_record_r2,
+  input  branch_state_e                  boq_resolve_early_state_r2,
   output marked_resolution_t [PORTS-1:0] resolve_early_marked_r1,
 
   // Commit
-  input  logic                          rob_flush,
+  input logic rob_flush,
 
   // Recovery and kill
-  output recovery_t                     resolve_recovery_r2,
-  output kill_t                         resolve_kill_q,
+  output recovery_t resolve_recovery_r2,
+  output kill_t     resolve_kill_q,
 
   // Leaves for the early restore read and redirect, the early candidate last
-  output logic           [PORTS:0]      resolve_winner_onehot_r2,
-  output logic                          resolve_checkpoint_read_r2,
-  output cover_t         [PORTS:0]      resolve_checkpoint_covering_r2,
-  output pc_t            [PORTS:0]      resolve_frontend_pc_r2,
-  output logic           [PORTS:0]      resolve_frontend_compressed_r2,
+  output logic   [PORTS:0] resolve_winner_onehot_r2,
+  output logic             resolve_checkpoint_read_r2,
+  output cover_t [PORTS:0] resolve_checkpoint_covering_r2,
+  output pc_t    [PORTS:0] resolve_frontend_pc_r2,
+  output logic   [PORTS:0] resolve_frontend_compressed_r2,
 
   // Statistics, registered once
-  output logic                          resolve_csr_mispredict_q,
-  output logic                          resolve_csr_early_q,
-  output logic [EVENT_COUNT_W-1:0]      resolve_csr_confirmed_q,
-  output logic                          resolve_csr_undone_q
+  output logic                     resolve_csr_mispredict_q,
+  output logic                     resolve_csr_early_q,
+  output logic [EVENT_COUNT_W-1:0] resolve_csr_confirmed_q,
+  output logic                     resolve_csr_undone_q
 );
 
   // ==========================================================================
   // Types and leaves
   // ==========================================================================
   // The select has one leaf per port and the early candidate after them.
-  localparam int unsigned LEAVES     = PORTS + 1;
+  localparam int unsigned LEAVES = PORTS + 1;
   localparam int unsigned EARLY_LEAF = PORTS;
 
   typedef struct packed {
@@ -71,12 +71,12 @@ module ebr_resolve
   // R1: intake and mispredict check
   // ==========================================================================
   logic [2**TAG_INDEX_W-1:0] live_padded;
-  logic [PORTS-1:0]          intake_r1;
-  logic [PORTS-1:0]          mispredict_r1;
-  logic [PORTS-1:0]          candidate_load_r1;
+  logic [         PORTS-1:0] intake_r1;
+  logic [         PORTS-1:0] mispredict_r1;
+  logic [         PORTS-1:0] candidate_load_r1;
 
   // Indices past the last tag read as not live
-  assign live_padded = (2**TAG_INDEX_W)'(boq_live_q);
+  assign live_padded = (2 ** TAG_INDEX_W)'(boq_live_q);
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -110,11 +110,11 @@ module ebr_resolve
     for (int port = 0; port < PORTS; port++) begin
       resolve_early_marked_r1[port].valid   = intake_r1[port]
                                             & (boq_resolve_state_r1[port] == STATE_MARKED);
-      resolve_early_marked_r1[port].record  = boq_resolve_record_r1[port].record;
-      resolve_early_marked_r1[port].tag     = execute_resolve_result_r1[port].tag;
+      resolve_early_marked_r1[port].record = boq_resolve_record_r1[port].record;
+      resolve_early_marked_r1[port].tag = execute_resolve_result_r1[port].tag;
       resolve_early_marked_r1[port].correct = ~mispredict_r1[port];
-      resolve_early_marked_r1[port].kind    = boq_resolve_record_r1[port].kind;
-      resolve_early_marked_r1[port].target  = execute_resolve_result_r1[port].target;
+      resolve_early_marked_r1[port].kind = boq_resolve_record_r1[port].kind;
+      resolve_early_marked_r1[port].target = execute_resolve_result_r1[port].target;
     end
   end
 
@@ -158,8 +158,7 @@ module ebr_resolve
   // own branch stays live and is kept.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      eligible_r2[port] = candidate_valid_q[port]
-                        & live_padded[candidate_q[port].tag.index];
+      eligible_r2[port] = candidate_valid_q[port] & live_padded[candidate_q[port].tag.index];
     end
   end
 
@@ -181,9 +180,9 @@ module ebr_resolve
     for (int port = 0; port < PORTS; port++) begin
       early_result_r2 |= execute_resolve_result_r1[port].valid
                        & (execute_resolve_result_r1[port].tag == early_resolve_candidate_q.tag);
-      early_evidence_squashed_r2 |= eligible_r2[port]
-                                  & rob_older(candidate_q[port].rob,
-                                              early_resolve_candidate_q.event_rob);
+      early_evidence_squashed_r2 |= eligible_r2[port] & rob_older(
+        candidate_q[port].rob, early_resolve_candidate_q.event_rob
+      );
     end
   end
 
@@ -261,7 +260,7 @@ module ebr_resolve
   always_comb begin
     winner_r2 = '0;
     for (int leaf = 0; leaf < LEAVES; leaf++) begin
-      winner_r2 |= leaf_r2[leaf] & {$bits(candidate_t){winner_onehot_r2[leaf]}};
+      winner_r2 |= leaf_r2[leaf] & {$bits(candidate_t) {winner_onehot_r2[leaf]}};
     end
   end
 
@@ -287,8 +286,8 @@ module ebr_resolve
     logic to_winner;
     range_split = winner < head;
     for (int index = 0; index < TAGS; index++) begin
-      from_head = TAG_INDEX_W'(index) >= head;
-      to_winner = TAG_INDEX_W'(index) <= winner;
+      from_head             = TAG_INDEX_W'(index) >= head;
+      to_winner             = TAG_INDEX_W'(index) <= winner;
       squash_outside[index] = range_split ? ~(from_head | to_winner) : ~(from_head & to_winner);
     end
   endfunction

@@ -6,31 +6,31 @@ module ebr_top
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Rename
-  input  rename_group_t                   rename_ebr_group_i,
-  output rename_status_t                  ebr_rename_status_o,
-  output restore_t                        ebr_rename_restore_o,
+  input  rename_group_t  rename_ebr_group_i,
+  output rename_status_t ebr_rename_status_o,
+  output restore_t       ebr_rename_restore_o,
 
   // Commit
-  input  commit_t                         rob_ebr_commit_i,
+  input commit_t rob_ebr_commit_i,
 
   // Resolution
-  input  resolution_t [PORTS-1:0]         execute_ebr_result_i,
+  input resolution_t [PORTS-1:0] execute_ebr_result_i,
 
   // Kill and redirect
-  output kill_t                           ebr_core_kill_o,
-  output redirect_t                       ebr_fetch_redirect_o,
+  output kill_t     ebr_core_kill_o,
+  output redirect_t ebr_fetch_redirect_o,
 
   // Wrong-path events
-  input  event_t [EVENT_PORTS-1:0]        core_ebr_event_i,
+  input event_t [EVENT_PORTS-1:0] core_ebr_event_i,
 
   // Register port
-  input  csr_request_t                    csr_ebr_request_i,
-  output logic                            ebr_csr_ready_o,
-  output csr_response_t                   ebr_csr_response_o
+  input  csr_request_t  csr_ebr_request_i,
+  output logic          ebr_csr_ready_o,
+  output csr_response_t ebr_csr_response_o
 );
 
   // ==========================================================================
@@ -47,67 +47,67 @@ module ebr_top
   // ==========================================================================
   // Internal nets
   // ==========================================================================
-  rename_group_t                  rename_group_a;
-  logic                           rob_flush;
+  rename_group_t                          rename_group_a;
+  logic                                   rob_flush;
 
-  tag_t           [WIDTH-1:0]     boq_slot_tag_a;
-  cover_t         [WIDTH-1:0]     checkpoint_boq_cover_a;
-  logic           [TAG_COUNT_W-1:0] boq_free_tags_q;
-  tag_t                           boq_tail_q;
-  tag_t                           boq_head_q;
-  tag_mask_t                      boq_live_q;
+  tag_t               [        WIDTH-1:0] boq_slot_tag_a;
+  cover_t             [        WIDTH-1:0] checkpoint_boq_cover_a;
+  logic               [  TAG_COUNT_W-1:0] boq_free_tags_q;
+  tag_t                                   boq_tail_q;
+  tag_t                                   boq_head_q;
+  tag_mask_t                              boq_live_q;
 
-  tag_t           [PORTS-1:0]     resolve_boq_tag_r1;
-  branch_record_t [PORTS-1:0]     boq_resolve_record_r1;
-  branch_state_e  [PORTS-1:0]     boq_resolve_state_r1;
-  logic           [PORTS-1:0]     resolve_boq_resolved_r1;
-  tag_t                           resolve_boq_winner_r2;
-  branch_record_t                 boq_resolve_record_r2;
-  recovery_t                      resolve_recovery_r2;
-  kill_t                          resolve_kill_q;
-  logic           [PORTS:0]       resolve_winner_onehot_r2;
-  logic                           resolve_checkpoint_read_r2;
-  cover_t         [PORTS:0]       resolve_checkpoint_covering_r2;
-  pc_t            [PORTS:0]       resolve_frontend_pc_r2;
-  logic           [PORTS:0]       resolve_frontend_compressed_r2;
-  logic                           resolve_csr_mispredict_q;
-  logic                           resolve_csr_early_q;
-  logic [EVENT_COUNT_W-1:0]       resolve_csr_confirmed_q;
-  logic                           resolve_csr_undone_q;
+  tag_t               [        PORTS-1:0] resolve_boq_tag_r1;
+  branch_record_t     [        PORTS-1:0] boq_resolve_record_r1;
+  branch_state_e      [        PORTS-1:0] boq_resolve_state_r1;
+  logic               [        PORTS-1:0] resolve_boq_resolved_r1;
+  tag_t                                   resolve_boq_winner_r2;
+  branch_record_t                         boq_resolve_record_r2;
+  recovery_t                              resolve_recovery_r2;
+  kill_t                                  resolve_kill_q;
+  logic               [          PORTS:0] resolve_winner_onehot_r2;
+  logic                                   resolve_checkpoint_read_r2;
+  cover_t             [          PORTS:0] resolve_checkpoint_covering_r2;
+  pc_t                [          PORTS:0] resolve_frontend_pc_r2;
+  logic               [          PORTS:0] resolve_frontend_compressed_r2;
+  logic                                   resolve_csr_mispredict_q;
+  logic                                   resolve_csr_early_q;
+  logic               [EVENT_COUNT_W-1:0] resolve_csr_confirmed_q;
+  logic                                   resolve_csr_undone_q;
 
-  logic                           checkpoint_walker_hit_k;
-  checkpoint_t                    checkpoint_walker_data_k;
+  logic                                   checkpoint_walker_hit_k;
+  checkpoint_t                            checkpoint_walker_data_k;
 
-  logic [SLOT_COUNT_W-1:0]        walker_boq_commit_branches;
-  restore_t                       walker_restore_q;
-  logic                           walker_block_q;
+  logic               [ SLOT_COUNT_W-1:0] walker_boq_commit_branches;
+  restore_t                               walker_restore_q;
+  logic                                   walker_block_q;
 
-  redirect_t                      frontend_redirect_q;
+  redirect_t                              frontend_redirect_q;
 
-  collector_config_t              csr_config_q;
-  branch_position_t               boq_oldest_unresolved_q;
-  accepted_event_t                collector_early_event_e1;
-  logic                           collector_csr_false_alarm_q;
-  logic [EVENT_COUNT_W-1:0]       collector_csr_dropped_q;
+  collector_config_t                      csr_config_q;
+  branch_position_t                       boq_oldest_unresolved_q;
+  accepted_event_t                        collector_early_event_e1;
+  logic                                   collector_csr_false_alarm_q;
+  logic               [EVENT_COUNT_W-1:0] collector_csr_dropped_q;
 
-  rob_t                           walker_early_rob_head_q;
-  rob_t                           early_walker_rob_e2;
-  log_entry_t                     walker_early_entry_e2;
-  tag_t                           early_boq_tag_e2;
-  branch_record_t                 boq_early_record_e2;
-  branch_state_e                  boq_early_state_e2;
-  tag_t                           resolve_boq_early_tag_r2;
-  branch_record_t                 boq_resolve_early_record_r2;
-  branch_state_e                  boq_resolve_early_state_r2;
-  marked_resolution_t [PORTS-1:0] resolve_early_marked_r1;
-  early_candidate_t               early_resolve_candidate_q;
-  logic                           early_csr_no_record_q;
+  rob_t                                   walker_early_rob_head_q;
+  rob_t                                   early_walker_rob_e2;
+  log_entry_t                             walker_early_entry_e2;
+  tag_t                                   early_boq_tag_e2;
+  branch_record_t                         boq_early_record_e2;
+  branch_state_e                          boq_early_state_e2;
+  tag_t                                   resolve_boq_early_tag_r2;
+  branch_record_t                         boq_resolve_early_record_r2;
+  branch_state_e                          boq_resolve_early_state_r2;
+  marked_resolution_t [        PORTS-1:0] resolve_early_marked_r1;
+  early_candidate_t                       early_resolve_candidate_q;
+  logic                                   early_csr_no_record_q;
 
-  logic                           walker_csr_restore_q;
-  logic                           walker_csr_walk_q;
-  logic                           csr_ready_q;
-  csr_response_t                  csr_response_q;
-  statistics_t                    unit_csr_statistics;
+  logic                                   walker_csr_restore_q;
+  logic                                   walker_csr_walk_q;
+  logic                                   csr_ready_q;
+  csr_response_t                          csr_response_q;
+  statistics_t                            unit_csr_statistics;
 
   // ==========================================================================
   // Intake gating
@@ -178,23 +178,23 @@ module ebr_top
   // Rename log and restore engine
   // ==========================================================================
   ebr_walker u_walker (
-    .clk_i                      (clk_i),
-    .rst_ni                     (rst_sync_n),
-    .rename_walker_group_a      (rename_group_a),
-    .boq_slot_tag_a             (boq_slot_tag_a),
-    .rob_walker_commit          (rob_ebr_commit_i),
-    .walker_boq_commit_branches (walker_boq_commit_branches),
-    .boq_head_q                 (boq_head_q),
-    .resolve_recovery_r2        (resolve_recovery_r2),
-    .checkpoint_walker_hit_k    (checkpoint_walker_hit_k),
-    .checkpoint_walker_data_k   (checkpoint_walker_data_k),
-    .early_walker_rob_e2        (early_walker_rob_e2),
-    .walker_early_entry_e2      (walker_early_entry_e2),
-    .walker_early_rob_head_q    (walker_early_rob_head_q),
-    .walker_restore_q           (walker_restore_q),
-    .walker_block_q             (walker_block_q),
-    .walker_csr_restore_q       (walker_csr_restore_q),
-    .walker_csr_walk_q          (walker_csr_walk_q)
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_sync_n),
+    .rename_walker_group_a     (rename_group_a),
+    .boq_slot_tag_a            (boq_slot_tag_a),
+    .rob_walker_commit         (rob_ebr_commit_i),
+    .walker_boq_commit_branches(walker_boq_commit_branches),
+    .boq_head_q                (boq_head_q),
+    .resolve_recovery_r2       (resolve_recovery_r2),
+    .checkpoint_walker_hit_k   (checkpoint_walker_hit_k),
+    .checkpoint_walker_data_k  (checkpoint_walker_data_k),
+    .early_walker_rob_e2       (early_walker_rob_e2),
+    .walker_early_entry_e2     (walker_early_entry_e2),
+    .walker_early_rob_head_q   (walker_early_rob_head_q),
+    .walker_restore_q          (walker_restore_q),
+    .walker_block_q            (walker_block_q),
+    .walker_csr_restore_q      (walker_csr_restore_q),
+    .walker_csr_walk_q         (walker_csr_walk_q)
   );
 
   // ==========================================================================
@@ -248,40 +248,40 @@ module ebr_top
   // Wrong-path event collector
   // ==========================================================================
   ebr_event_collector u_event_collector (
-    .clk_i                        (clk_i),
-    .rst_ni                       (rst_sync_n),
-    .core_collector_event_e1      (core_ebr_event_i),
-    .csr_collector_config_q       (csr_config_q),
-    .boq_oldest_unresolved_q      (boq_oldest_unresolved_q),
-    .resolve_recovery_r2          (resolve_recovery_r2),
-    .boq_resolve_record_r2        (boq_resolve_record_r2),
-    .rob_flush                    (rob_flush),
-    .collector_early_event_e1     (collector_early_event_e1),
-    .collector_csr_false_alarm_q  (collector_csr_false_alarm_q),
-    .collector_csr_dropped_q      (collector_csr_dropped_q)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_sync_n),
+    .core_collector_event_e1    (core_ebr_event_i),
+    .csr_collector_config_q     (csr_config_q),
+    .boq_oldest_unresolved_q    (boq_oldest_unresolved_q),
+    .resolve_recovery_r2        (resolve_recovery_r2),
+    .boq_resolve_record_r2      (boq_resolve_record_r2),
+    .rob_flush                  (rob_flush),
+    .collector_early_event_e1   (collector_early_event_e1),
+    .collector_csr_false_alarm_q(collector_csr_false_alarm_q),
+    .collector_csr_dropped_q    (collector_csr_dropped_q)
   );
 
   // ==========================================================================
   // Early-recovery control
   // ==========================================================================
   ebr_early_recovery u_early_recovery (
-    .clk_i                     (clk_i),
-    .rst_ni                    (rst_sync_n),
-    .collector_early_event_e1  (collector_early_event_e1),
-    .csr_early_config_q        (csr_config_q),
-    .walker_early_rob_head_q   (walker_early_rob_head_q),
-    .early_walker_rob_e2       (early_walker_rob_e2),
-    .walker_early_entry_e2     (walker_early_entry_e2),
-    .early_boq_tag_e2          (early_boq_tag_e2),
-    .boq_early_record_e2       (boq_early_record_e2),
-    .boq_early_state_e2        (boq_early_state_e2),
-    .boq_live_q                (boq_live_q),
-    .boq_resolve_record_r2     (boq_resolve_record_r2),
-    .resolve_recovery_r2       (resolve_recovery_r2),
-    .resolve_early_marked_r1   (resolve_early_marked_r1),
-    .rob_flush                 (rob_flush),
-    .early_resolve_candidate_q (early_resolve_candidate_q),
-    .early_csr_no_record_q     (early_csr_no_record_q)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_sync_n),
+    .collector_early_event_e1 (collector_early_event_e1),
+    .csr_early_config_q       (csr_config_q),
+    .walker_early_rob_head_q  (walker_early_rob_head_q),
+    .early_walker_rob_e2      (early_walker_rob_e2),
+    .walker_early_entry_e2    (walker_early_entry_e2),
+    .early_boq_tag_e2         (early_boq_tag_e2),
+    .boq_early_record_e2      (boq_early_record_e2),
+    .boq_early_state_e2       (boq_early_state_e2),
+    .boq_live_q               (boq_live_q),
+    .boq_resolve_record_r2    (boq_resolve_record_r2),
+    .resolve_recovery_r2      (resolve_recovery_r2),
+    .resolve_early_marked_r1  (resolve_early_marked_r1),
+    .rob_flush                (rob_flush),
+    .early_resolve_candidate_q(early_resolve_candidate_q),
+    .early_csr_no_record_q    (early_csr_no_record_q)
   );
 
   // ==========================================================================

@@ -6,43 +6,43 @@ module ebr_rename_log
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Rename group
   // The branch records and free-list head of the group are not logged.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  rename_group_t              rename_log_group_a,
+  input rename_group_t             rename_log_group_a,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  tag_t [WIDTH-1:0]           boq_slot_tag_a,
+  input tag_t          [WIDTH-1:0] boq_slot_tag_a,
 
   // Commit
   input  commit_t                    rob_log_commit,
-  output logic [SLOT_COUNT_W-1:0]    log_boq_commit_branches,
+  output logic    [SLOT_COUNT_W-1:0] log_boq_commit_branches,
 
   // Walk read port
-  input  logic [ROB_INDEX_W-1:0]     walker_log_start,
-  output log_entry_t [WIDTH-1:0]     log_walker_entry,
+  input  logic       [ROB_INDEX_W-1:0] walker_log_start,
+  output log_entry_t [      WIDTH-1:0] log_walker_entry,
 
   // Early-recovery read port
-  input  logic [ROB_INDEX_W-1:0]     early_log_index_e2,
-  output log_entry_t                 log_early_entry_e2,
+  input  logic       [ROB_INDEX_W-1:0] early_log_index_e2,
+  output log_entry_t                   log_early_entry_e2,
 
   // Committed state
-  output rob_t                       log_walker_rob_head_q,
-  output rename_map_t                log_walker_committed_map_q,
-  output rename_map_t                log_walker_committed_map_d,
-  output freelist_head_t             log_walker_committed_head_q,
-  output freelist_head_t             log_walker_committed_head_d
+  output rob_t           log_walker_rob_head_q,
+  output rename_map_t    log_walker_committed_map_q,
+  output rename_map_t    log_walker_committed_map_d,
+  output freelist_head_t log_walker_committed_head_q,
+  output freelist_head_t log_walker_committed_head_d
 );
 
   // ==========================================================================
   // Bank geometry
   // ==========================================================================
-  localparam int unsigned ROW_W    = $clog2(LOG_BANK_ENTRIES);
+  localparam int unsigned ROW_W = $clog2(LOG_BANK_ENTRIES);
   localparam int unsigned LAST_ROW = LOG_BANK_ENTRIES - 1;
 
-  typedef logic [ROW_W-1:0]  row_t;
+  typedef logic [ROW_W-1:0] row_t;
   typedef logic [SLOT_W-1:0] bank_t;
 
   // Banks are picked by the low index bits, which needs a power-of-two width
@@ -74,13 +74,13 @@ module ebr_rename_log
       for (int slot = 0; slot < WIDTH; slot++) begin
         if (rename_log_group_a.slot[slot].valid &&
             rename_log_group_a.slot[slot].rob.index[SLOT_W-1:0] == bank_t'(bank)) begin
-          bank_write_enable[bank]                     = 1'b1;
-          bank_write_row[bank]                        = row_of(rename_log_group_a.slot[slot].rob.index);
+          bank_write_enable[bank] = 1'b1;
+          bank_write_row[bank] = row_of(rename_log_group_a.slot[slot].rob.index);
           bank_write_entry[bank].destination_valid    = rename_log_group_a.slot[slot].destination_valid;
           bank_write_entry[bank].destination_logical  = rename_log_group_a.slot[slot].destination_logical;
           bank_write_entry[bank].destination_physical = rename_log_group_a.slot[slot].destination_physical;
-          bank_write_entry[bank].branch               = rename_log_group_a.slot[slot].branch;
-          bank_write_entry[bank].tag                  = boq_slot_tag_a[slot];
+          bank_write_entry[bank].branch = rename_log_group_a.slot[slot].branch;
+          bank_write_entry[bank].tag = boq_slot_tag_a[slot];
         end
       end
     end
@@ -112,16 +112,21 @@ module ebr_rename_log
     // Banks below the start bank hold the entries of the next row. For the
     // last bank the compare is constant, which lint reports and is intended.
     /* verilator lint_off CMPCONST */
-    assign walk_row   = (bank_t'(bank) < walker_log_start[SLOT_W-1:0]) ?
-                        row_step(row_of(walker_log_start)) : row_of(walker_log_start);
-    assign commit_row = (bank_t'(bank) < log_walker_rob_head_q.index[SLOT_W-1:0]) ?
-                        row_step(row_of(log_walker_rob_head_q.index)) :
-                        row_of(log_walker_rob_head_q.index);
+    assign walk_row = (bank_t'(bank) < walker_log_start[SLOT_W-1:0]) ? row_step(
+      row_of(walker_log_start)
+    ) : row_of(
+      walker_log_start
+    );
+    assign commit_row = (bank_t'(bank) < log_walker_rob_head_q.index[SLOT_W-1:0]) ? row_step(
+      row_of(log_walker_rob_head_q.index)
+    ) : row_of(
+      log_walker_rob_head_q.index
+    );
     /* verilator lint_on CMPCONST */
 
-    assign walk_bank_entry[bank]   = rows_q[walk_row];
+    assign walk_bank_entry[bank] = rows_q[walk_row];
     assign commit_bank_entry[bank] = rows_q[commit_row];
-    assign early_bank_entry[bank]  = rows_q[row_of(early_log_index_e2)];
+    assign early_bank_entry[bank] = rows_q[row_of(early_log_index_e2)];
   end
 
   assign log_early_entry_e2 = early_bank_entry[early_log_index_e2[SLOT_W-1:0]];

@@ -6,38 +6,38 @@ module ebr_walker
   import ebr_config_pkg::*;
   import ebr_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Rename group
-  input  rename_group_t           rename_walker_group_a,
-  input  tag_t [WIDTH-1:0]        boq_slot_tag_a,
+  input rename_group_t             rename_walker_group_a,
+  input tag_t          [WIDTH-1:0] boq_slot_tag_a,
 
   // Commit
-  input  commit_t                 rob_walker_commit,
-  output logic [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
-  input  tag_t                    boq_head_q,
+  input  commit_t                    rob_walker_commit,
+  output logic    [SLOT_COUNT_W-1:0] walker_boq_commit_branches,
+  input  tag_t                       boq_head_q,
 
   // Recovery
   // Squash mask, direction and target belong to the queue and fetch.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  recovery_t               resolve_recovery_r2,
+  input recovery_t   resolve_recovery_r2,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                    checkpoint_walker_hit_k,
-  input  checkpoint_t             checkpoint_walker_data_k,
+  input logic        checkpoint_walker_hit_k,
+  input checkpoint_t checkpoint_walker_data_k,
 
   // Early recovery
-  input  rob_t                    early_walker_rob_e2,
-  output log_entry_t              walker_early_entry_e2,
-  output rob_t                    walker_early_rob_head_q,
+  input  rob_t       early_walker_rob_e2,
+  output log_entry_t walker_early_entry_e2,
+  output rob_t       walker_early_rob_head_q,
 
   // Restore
-  output restore_t                walker_restore_q,
-  output logic                    walker_block_q,
+  output restore_t walker_restore_q,
+  output logic     walker_block_q,
 
   // Statistics
-  output logic                    walker_csr_restore_q,
-  output logic                    walker_csr_walk_q
+  output logic walker_csr_restore_q,
+  output logic walker_csr_walk_q
 );
 
   // ==========================================================================
@@ -61,7 +61,7 @@ module ebr_walker
     end else begin
       result.index = ROB_INDEX_W'({1'b0, entry.index} + (ROB_INDEX_W + 1)'(ROB_ENTRIES) -
                                   (ROB_INDEX_W + 1)'(step));
-      result.wrap  = ~entry.wrap;
+      result.wrap = ~entry.wrap;
     end
     return result;
   endfunction
@@ -69,30 +69,30 @@ module ebr_walker
   // ==========================================================================
   // Rename log
   // ==========================================================================
-  rob_t                   walk_pointer_q;
-  log_entry_t [WIDTH-1:0] log_walker_entry;
-  rob_t                   log_walker_rob_head_q;
-  rename_map_t            log_walker_committed_map_q;
-  rename_map_t            log_walker_committed_map_d;
-  freelist_head_t         log_walker_committed_head_q;
-  freelist_head_t         log_walker_committed_head_d;
+  rob_t                       walk_pointer_q;
+  log_entry_t     [WIDTH-1:0] log_walker_entry;
+  rob_t                       log_walker_rob_head_q;
+  rename_map_t                log_walker_committed_map_q;
+  rename_map_t                log_walker_committed_map_d;
+  freelist_head_t             log_walker_committed_head_q;
+  freelist_head_t             log_walker_committed_head_d;
 
   ebr_rename_log u_rename_log (
-    .clk_i                       (clk_i),
-    .rst_ni                      (rst_ni),
-    .rename_log_group_a          (rename_walker_group_a),
-    .boq_slot_tag_a              (boq_slot_tag_a),
-    .rob_log_commit              (rob_walker_commit),
-    .log_boq_commit_branches     (walker_boq_commit_branches),
-    .walker_log_start            (walk_pointer_q.index),
-    .log_walker_entry            (log_walker_entry),
-    .early_log_index_e2          (early_walker_rob_e2.index),
-    .log_early_entry_e2          (walker_early_entry_e2),
-    .log_walker_rob_head_q       (log_walker_rob_head_q),
-    .log_walker_committed_map_q  (log_walker_committed_map_q),
-    .log_walker_committed_map_d  (log_walker_committed_map_d),
-    .log_walker_committed_head_q (log_walker_committed_head_q),
-    .log_walker_committed_head_d (log_walker_committed_head_d)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .rename_log_group_a         (rename_walker_group_a),
+    .boq_slot_tag_a             (boq_slot_tag_a),
+    .rob_log_commit             (rob_walker_commit),
+    .log_boq_commit_branches    (walker_boq_commit_branches),
+    .walker_log_start           (walk_pointer_q.index),
+    .log_walker_entry           (log_walker_entry),
+    .early_log_index_e2         (early_walker_rob_e2.index),
+    .log_early_entry_e2         (walker_early_entry_e2),
+    .log_walker_rob_head_q      (log_walker_rob_head_q),
+    .log_walker_committed_map_q (log_walker_committed_map_q),
+    .log_walker_committed_map_d (log_walker_committed_map_d),
+    .log_walker_committed_head_q(log_walker_committed_head_q),
+    .log_walker_committed_head_d(log_walker_committed_head_d)
   );
 
   assign walker_early_rob_head_q = log_walker_rob_head_q;
@@ -100,24 +100,27 @@ module ebr_walker
   // ==========================================================================
   // R2 capture
   // ==========================================================================
-  walk_state_e         state_q;
-  rob_t                winner_rob_q;
-  logic                owner_in_window_q;
-  rob_t                checkpoint_start_q;
-  logic [REPLAY_W-1:0] checkpoint_replay_q;
+  walk_state_e                state_q;
+  rob_t                       winner_rob_q;
+  logic                       owner_in_window_q;
+  rob_t                       checkpoint_start_q;
+  logic        [REPLAY_W-1:0] checkpoint_replay_q;
 
-  logic                start_r2;
-  logic                owner_in_window_r2;
-  rob_t                checkpoint_start_r2;
+  logic                       start_r2;
+  logic                       owner_in_window_r2;
+  rob_t                       checkpoint_start_r2;
 
   assign start_r2 = resolve_recovery_r2.valid & ~rob_walker_commit.flush;
 
-  assign owner_in_window_r2 =
-    ~tag_older(resolve_recovery_r2.covering.owner, boq_head_q) &
-    ~tag_older(resolve_recovery_r2.tag, resolve_recovery_r2.covering.owner);
+  assign owner_in_window_r2 = ~tag_older(
+    resolve_recovery_r2.covering.owner, boq_head_q
+  ) & ~tag_older(
+    resolve_recovery_r2.tag, resolve_recovery_r2.covering.owner
+  );
 
-  assign checkpoint_start_r2 = rob_subtract(rob_add(resolve_recovery_r2.rob, (ROB_INDEX_W + 1)'(1)),
-                                            resolve_recovery_r2.covering.replay);
+  assign checkpoint_start_r2 = rob_subtract(
+    rob_add(resolve_recovery_r2.rob, (ROB_INDEX_W + 1)'(1)), resolve_recovery_r2.covering.replay
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,14 +167,14 @@ module ebr_walker
   // ==========================================================================
   // Replay merge
   // ==========================================================================
-  rename_map_t             work_map_q;
-  freelist_head_t          work_head_q;
-  length_t                 walk_remaining_q;
+  rename_map_t                       work_map_q;
+  freelist_head_t                    work_head_q;
+  length_t                           walk_remaining_q;
 
-  rename_map_t             merged_map;
-  freelist_head_t          merged_head;
-  logic [SLOT_COUNT_W-1:0] merged_allocations;
-  logic                    walk_last;
+  rename_map_t                       merged_map;
+  freelist_head_t                    merged_head;
+  logic           [SLOT_COUNT_W-1:0] merged_allocations;
+  logic                              walk_last;
 
   // Later positions overwrite earlier ones, so the youngest write to a
   // logical register wins.
