@@ -10,7 +10,7 @@ FORMAL_TASKS      ?= lemmas inv_reset inv_idle inv_setup inv_tag_range inv_rob_e
                      inv_rob_tags inv_rob_links inv_rob_pairs inv_rob_back inv_result_age \
                      inv_shadow_pipe inv_queue inv_records inv_candidates inv_progress \
                      inv_kill inv_log oldest squash reuse restore progress wraps
-FORMAL_JOBS       ?= 2
+FORMAL_JOBS       ?= $(JOBS)
 FORMAL_SIM_SEEDS  ?= 1 2 3 4
 FORMAL_SIM_CYCLES ?= 20000
 

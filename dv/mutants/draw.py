@@ -206,6 +206,8 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines into the table.")
     parser.add_argument("--root", default=".")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=None,
+                        help="rows of control logic among them (half by default)")
     parser.add_argument("--units", nargs="+", default=UNITS)
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     options = parser.parse_args()
@@ -225,7 +227,7 @@ def main():
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
 
     control, data = candidates(root, options.units, taken)
-    control_count = options.count // 2
+    control_count = options.count // 2 if options.control is None else options.control
     data_count = options.count - control_count
     if len(control) < control_count or len(data) < data_count:
         sys.exit(f"too few lines: {len(control)} control, {len(data)} data")

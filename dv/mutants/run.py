@@ -73,15 +73,12 @@ def code_tokens(text):
     return "".join(characters), offsets
 
 
-def apply_row(tree, row):
-    path = tree / row["file"]
-    if not path.exists():
-        return "line gone"
-    text = path.read_text()
+def find_place(text, row):
+    """The span of the row's old code in the text, or None when it is gone.
 
-    # The old code is looked up with white space folded, so alignment or a
-    # statement that the formatter wrapped differently does not lose a row.
-    # Of several places, the one nearest the row's line number is taken.
+    The old code is looked up with white space folded, so alignment or a
+    statement that the formatter wrapped differently does not lose a row.
+    Of several places, the one nearest the row's line number is taken."""
     code, offsets = code_tokens(text)
     old = code_tokens(row["old"])[0]
     places = []
@@ -93,13 +90,26 @@ def apply_row(tree, row):
             places.append(found)
         found = code.find(old, found + 1)
     if not places:
-        return "line gone"
+        return None
     wanted = int(row["line"])
     place = min(places, key=lambda item: abs(text.count("\n", 0, offsets[item]) + 1 - wanted))
+    return offsets[place], offsets[place + len(old) - 1] + 1
 
-    begin = offsets[place]
-    end = offsets[place + len(old) - 1] + 1
-    path.write_text(text[:begin] + row["new"] + text[end:])
+
+def line_present(tree, row):
+    path = tree / row["file"]
+    return path.exists() and find_place(path.read_text(), row) is not None
+
+
+def apply_row(tree, row):
+    path = tree / row["file"]
+    if not path.exists():
+        return "line gone"
+    text = path.read_text()
+    span = find_place(text, row)
+    if span is None:
+        return "line gone"
+    path.write_text(text[:span[0]] + row["new"] + text[span[1]:])
     return None
 
 
@@ -147,12 +157,15 @@ def main():
     # Rows whose test is in the regression list run, the others wait for it.
     # A waived row names "waived" as its test and carries its reason in the
     # table header; at most two may be waived.
-    runnable, waiting, waived = [], [], []
+    runnable, waiting, waived, gone = [], [], [], []
     for row in read_table(options.table):
         if options.ids is not None and row["id"] not in options.ids:
             continue
         if row["test"] == "waived":
-            waived.append(row)
+            if line_present(Path.cwd(), row):
+                waived.append(row)
+            else:
+                gone.append(row)
             continue
         lines = [line for line in listed if row["test"] and line.split()[1] == row["test"]]
         (runnable if lines else waiting).append((row, lines))
@@ -190,14 +203,16 @@ def main():
                   flush=True)
     for row in waived:
         print(f"{row['id']:>3} {'waived':12} {'-':24} {row['file']}:{row['line']}")
+    for row in gone:
+        print(f"{row['id']:>3} {'line gone':12} {'-':24} {row['file']}:{row['line']}")
     for row, _ in waiting:
         print(f"{row['id']:>3} {'waiting':12} {row['test'] or '-':24} {row['file']}:{row['line']}")
 
     # A row whose line is gone or that does not build leaves the count by the
     # table's own rule; later draws add rows until enough remain.
     killed = counts.get("killed", 0)
-    left = counts.get("line gone", 0) + counts.get("build error", 0)
-    survived = len(runnable) - killed - left
+    left = counts.get("line gone", 0) + counts.get("build error", 0) + len(gone)
+    survived = len(runnable) - killed - (left - len(gone))
     active = killed + survived + len(waived)
     print(f"{killed} killed, {survived} survived, {len(waived)} waived, {left} left the table")
     if active < REQUIRED_ROWS:
