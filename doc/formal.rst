@@ -267,7 +267,8 @@ mutant-proofs, row 13               smtbmc yices            pass, 2-step inducti
 =================================== ======================= ==================================
 
 ``make formal`` took 6 min 40 s and 6 min 19 s of wall time in two runs on
-three solver processes, of which the simulation run took under 10 seconds. The last task to finish
-was inv_rob_tags, and ``make mutant-proofs`` took about 15 seconds. Every
-task has a timeout of 600 seconds, and ``make formal`` fails on any failed,
-undecided or timed-out task. It is not part of CI.
+three solver processes, of which the simulation run took under 10 seconds.
+The last task to finish was inv_rob_tags, and ``make mutant-proofs`` took
+about 15 seconds. Every task has a timeout of 600 seconds, and ``make
+formal`` fails on any failed, undecided or timed-out task. It is part of CI,
+where it gets every job slot.
