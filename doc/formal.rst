@@ -189,7 +189,7 @@ inv_rob_pairs       tag order and ROB order agree for every pair of live tags
 inv_result_age      a tag has a result exactly when its result age is not zero
 inv_shadow_pipe     a shadow R2 mispredict whose tag is live has that tag's wrap
                     bit and a result age of 1, and two ports never hold one tag
-inv_queue           the queue's live bits, head, tail and free count equal the      ``a_free_span``, boq
+inv_queue           the queue's live bits, head, tail and free count equal the       ``a_free_span``, boq
                     shadow's
 inv_records         each live tag's current direction, target and ROB index, and
                     its resolved state, equal the shadow's
@@ -201,13 +201,14 @@ inv_kill            the kill register and the redirect valid equal the shadow's
                     expected kill
 inv_log             the rename log's ROB head equals the shadow's, and each entry
                     in the window has the shadow's branch flag
-lemmas              the early candidate stays idle after the setup write, and the   ``a_candidate_idle_when_
-                    block implies that the queue tail is one past the kill tag       disabled``, early recovery,
-                                                                                     ``a_block_tail_after_kill``,
-                                                                                     resolve
+lemmas              the early candidate stays idle after the setup write, and the    early recovery, resolve
+                    block implies that the queue tail is one past the kill tag
 =================== ================================================================ ===========================
 
-No invariant names a signal of the early-candidate leaf of the R2 select or
+The two lemmas are asserted in simulation as
+``a_candidate_idle_when_disabled`` in the early-recovery checker and
+``a_block_tail_after_kill`` in the resolve checker. No invariant names a
+signal of the early-candidate leaf of the R2 select or
 of the oldest-unresolved search of the branch order queue.
 
 6. Simulation
