@@ -1,0 +1,137 @@
+# ==============================================================================
+# Makefile : lint, elaboration, regression and mutant targets
+# ==============================================================================
+
+.DEFAULT_GOAL := help
+SHELL         := /bin/bash
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+BUILD_DIR        ?= build
+BUILDS           ?= large small
+TOP              ?= ebr_top
+TB_TOP           ?= ebr_tb
+REGRESSION       ?= dv/tests/regression.list
+JOBS             ?= $(shell nproc)
+TEST_TIMEOUT     ?= 900
+TEST_PLUSARGS    ?=
+TEST_RESULTS     ?=
+VERILATOR_LINES  ?= first
+VERILATOR_GROUPS ?= 16
+PYTHON           ?= python3
+CC               := gcc
+TOOLS_DIR        := $(abspath ../tools)
+
+# ------------------------------------------------------------------------------
+# Sources
+# ------------------------------------------------------------------------------
+RTL_SOURCES_large := -f rtl/large.f -f dv/macros.f
+RTL_SOURCES_small := -f rtl/small.f
+MACRO_MODELS_large = $(shell sed -e 's://.*::' dv/macros.f)
+MACRO_CELLS_large  = $(basename $(notdir $(MACRO_MODELS_large)))
+
+ISS_SOURCES := $(wildcard dv/fetch/ebr_iss.c)
+ISS_OBJECT  := $(if $(ISS_SOURCES),$(abspath $(BUILD_DIR)/verilator/ebr_iss.o))
+ISS_DEFINES := $(if $(ISS_SOURCES),+define+EBR_FETCH_ISS)
+CHECKERS    := $(ISS_DEFINES) $(sort $(wildcard dv/checkers/*.sv))
+TESTBENCH   := -f dv/tb.f
+
+include $(TOOLS_DIR)/flow.mk
+include formal/formal.mk
+include $(TOOLS_DIR)/synth.mk
+include $(TOOLS_DIR)/pnr.mk
+include sw/regs.mk
+-include dv/fetch/programs.mk
+include dv/coverage/coverage.mk
+
+# ------------------------------------------------------------------------------
+# Lint waivers
+# ------------------------------------------------------------------------------
+VERILATOR_WAIVERS := rtl/lint/ebr_waivers.vlt
+FORMAT_FLAGS      := rtl/lint/verible_format.flags
+FORMAT_SOURCES    := $(sort $(wildcard rtl/*/*.sv rtl/config/*/*.sv dv/checkers/*.sv))
+SLANG_FLAGS       := -Wextra -Wpedantic -Werror
+# Width casts that do nothing in one build are needed in another
+SLANG_FLAGS       += -Wno-useless-cast
+
+# ------------------------------------------------------------------------------
+# Verilator testbench build
+# ------------------------------------------------------------------------------
+# Lint and style warnings are the lint target's job, so the testbench build
+# stops only on warnings that change what is simulated. The model is built at
+# -O1, except the slow-path code (constructors and initial setup), which runs
+# once and is built at -O0 to save compile time.
+VERILATOR_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+                     --output-split 20000 --output-groups $(VERILATOR_GROUPS) \
+                     -MAKEFLAGS "$(VERILATOR_OPT)" \
+                     --top-module {top} -Mdir {dir} -o simulation \
+                     {sources} $(ISS_OBJECT)
+VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
+                     +verilator+rand+reset+2 {plusargs}
+
+# ------------------------------------------------------------------------------
+# Targets
+# ------------------------------------------------------------------------------
+.PHONY: help lint lint-format format elab test mutants
+
+help:
+	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
+	@echo "make format   format every RTL file and bound checker in place"
+	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make test     regression on the simulator, a subset on Verilator"
+	@echo "make mutants  mutant rows whose unit tests run in CI"
+	@echo "make synth    synthesis and timing of the large build"
+	@echo "make pnr      layout at both corners, equivalence and gate-level runs"
+	@echo "make gate     gate-level test and reset run of the large build"
+	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
+	@echo "make formal   proofs on the formal build and their simulation run"
+	@echo "make mutant-proofs  equivalence proofs of mutant rows"
+	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
+
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Every RTL file and bound checker must be left unchanged by the formatter
+lint-format:
+	@status=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "lint: $$file is not formatted (make format)"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_SOURCES)
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(RTL_SOURCES_$*)
+	slang --top $(TOP) $(SLANG_FLAGS) $(RTL_SOURCES_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(SYNTH_LINT) --top $(TOP) \
+	  $(call synth_lint_macros,$(MACRO_MODELS_$*),$(MACRO_CELLS_$*)) -f rtl/$*.f
+
+ifneq ($(ISS_OBJECT),)
+$(ISS_OBJECT): $(ISS_SOURCES)
+	mkdir -p $(@D)
+	$(CC) -O2 -c $< -o $@
+endif
+
+test: regs-check formal-sim $(ISS_OBJECT) $(if $(PROGRAMS),programs)
+	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
+	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  $(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
+	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
+	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
+	  --run '$(SIM_RUN)' --lines all \
+	  --simulator verilator --check '' --compile '$(VERILATOR_COMPILE)' \
+	  --run '$(VERILATOR_RUN)' --lines $(VERILATOR_LINES)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
+	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
