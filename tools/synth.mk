@@ -9,7 +9,7 @@ SYNTH_TOP       ?= ebr_top
 SYNTH_BUILD     ?= large
 SYNTH_SDC       ?= syn/ebr_top.sdc
 SYNTH_DIR       ?= $(BUILD_DIR)/synth$(if $(filter-out large,$(SYNTH_BUILD)),/$(SYNTH_BUILD))/$(SYNTH_TOP)
-SYNTH_SCRIPT    := tools/synth.tcl
+SYNTH_SCRIPT    := $(TOOLS_DIR)/synth.tcl
 SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
 
 # The small build keeps its tables in flops. The largest, the indirect-target
