@@ -1,0 +1,5 @@
+// ============================================================================
+// els_waivers.vlt : Verilator lint waivers
+// ============================================================================
+
+`verilator_config
