@@ -1,0 +1,649 @@
+// ============================================================================
+// els_tb_directed.svh : directed cases and measurements on hart 0
+// ============================================================================
+
+localparam int unsigned CASE_TIMEOUT = 2000;
+
+function automatic bit directed_test(string name);
+  case (name)
+    "park_miss", "park_tlb", "park_retry", "park_partial", "park_data", "park_wait",
+    "park_sequencer", "wake_same_cycle", "store_halves", "store_tlb_miss", "kill_stages",
+    "queue_wrap", "violation_pipes", "forward_sizes", "measure_latency", "throughput",
+    "fence_io", "atomics": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Quiet memory side and core: every access hits unless a case says otherwise
+function automatic void directed_knobs(string name);
+  active_harts                  = 1;
+  knobs.shared_permille         = 0;
+  knobs.tlb_miss_permille       = 0;
+  knobs.miss_permille           = 0;
+  knobs.retry_permille          = 0;
+  knobs.evict_permille          = 0;
+  knobs.dispatch_stall_permille = 0;
+  knobs.group_cut_permille      = 0;
+  knobs.commit_stall_permille   = 0;
+  knobs.gap_permille            = 0;
+  knobs.mispredict_permille     = 0;
+  knobs.inclusive_kill_permille = 0;
+  knobs.interrupt_permille      = 0;
+  knobs.replay_delay_max        = 0;
+  knobs.drain_ready_permille    = 1000;
+  knobs.nonspec_ready_permille  = 1000;
+  knobs.sc_fail_permille        = 0;
+  case (name)
+    "queue_wrap": begin
+      knobs.commit_stall_permille = 700;
+      knobs.drain_ready_permille  = 300;
+      knobs.fence_permille        = 0;
+      knobs.amo_permille          = 0;
+      knobs.lr_sc_permille        = 0;
+      knobs.io_permille           = 0;
+      knobs.misaligned_permille   = 0;
+      knobs.fault_permille        = 0;
+    end
+    "throughput": begin
+      knobs.store_permille = 400;
+    end
+    default: ;
+  endcase
+endfunction
+
+function automatic void configure_cores(string name);
+  if (!directed_test(name) || name == "queue_wrap") return;
+  core[0].random_issue = (name == "throughput");
+  core[0].random_kills = 1'b0;
+  core[0].source.scripted = 1'b1;
+endfunction
+
+// ============================================================================
+// Case helpers
+// ============================================================================
+els_op case_ops[$];
+
+function automatic longint unsigned private_address(int unsigned line, int unsigned offset);
+  return PRIVATE_BASE + line * LINE_BYTES + offset;
+endfunction
+
+function automatic els_op new_load(longint unsigned address, int unsigned size, bit is_signed = 1'b0,
+                                   bit fp_word = 1'b0);
+  els_op op;
+  op = core[0].source.make_load(address, size);
+  op.is_signed = is_signed && size < 8;
+  op.fp_word   = fp_word;
+  if (fp_word) op.is_signed = 1'b0;
+  return op;
+endfunction
+
+function automatic els_op new_store(longint unsigned address, int unsigned size);
+  return core[0].source.make_store(address, size);
+endfunction
+
+// Adds an operation to hart 0's source and returns its position
+function automatic longint unsigned add(els_op op);
+  core[0].source.add(op);
+  case_ops.push_back(op);
+  return core[0].source.generated + core[0].source.script.size() - 1;
+endfunction
+
+function automatic els_op instance_of(longint unsigned position);
+  foreach (core[0].rob[i]) begin
+    els_op op = core[0].rob[i];
+    if (!op.other && !op.wrong_path && op.position == position) return op;
+  end
+  return null;
+endfunction
+
+task automatic tick(int unsigned cycles = 1);
+  repeat (cycles) @(posedge clk_i);
+endtask
+
+task automatic wait_dispatched(longint unsigned position);
+  int unsigned waited = 0;
+  while (instance_of(position) == null) begin
+    tick();
+    if (++waited > CASE_TIMEOUT) begin
+      els_fail($sformatf("directed case: position %0d never dispatched", position));
+      end_test();
+    end
+  end
+  tick();
+endtask
+
+// Lets the core issue whatever is left, then waits for the core to drain
+task automatic finish_case();
+  core[0].random_issue = 1'b1;
+  quiesce(CASE_TIMEOUT);
+  core[0].random_issue = 1'b0;
+  case_ops.delete();
+endtask
+
+task automatic issue_load(longint unsigned position, int unsigned pipe);
+  core[0].forced_load[pipe] = instance_of(position);
+endtask
+
+task automatic issue_store(longint unsigned position, int unsigned pipe);
+  core[0].forced_store[pipe] = instance_of(position);
+endtask
+
+task automatic issue_data(longint unsigned position, int unsigned port);
+  core[0].forced_data[port] = instance_of(position);
+endtask
+
+task automatic wait_written_back(longint unsigned position);
+  int unsigned waited = 0;
+  els_op       op = instance_of(position);
+  while (op != null && !op.written_back) begin
+    tick();
+    if (++waited > CASE_TIMEOUT) begin
+      els_fail($sformatf("directed case: %s never wrote back", op.describe()));
+      end_test();
+    end
+  end
+endtask
+
+// ============================================================================
+// Parking conditions
+// ============================================================================
+// Each case parks one load and checks that it wakes, writes back its value
+// and commits; the value check is the reference model's.
+task automatic park_case(string condition, int unsigned line);
+  longint unsigned store_position;
+  longint unsigned load_position;
+  longint unsigned address = private_address(line, 8);
+  els_hart_side    side = memory.side[0];
+
+  case (condition)
+    "miss", "tlb", "retry": begin
+      load_position = add(new_load(address, 8));
+      wait_dispatched(load_position);
+      side.force_answer = (condition == "miss") ? ANSWER_MISS :
+                          (condition == "tlb") ? ANSWER_TLB_MISS : ANSWER_RETRY;
+      issue_load(load_position, LOAD_PIPES - 1);
+      tick();
+    end
+    "partial", "alias": begin
+      // the store covers part of the load, or the same word of another page
+      els_op store = new_store(condition == "partial" ? address + 2 : address + PAGE_BYTES, 2);
+      store_position = add(store);
+      load_position  = add(new_load(address, 8));
+      wait_dispatched(load_position);
+      issue_store(store_position, 0);
+      issue_data(store_position, 0);
+      tick(4);
+      issue_load(load_position, 0);
+      tick();
+    end
+    "data": begin
+      store_position = add(new_store(address, 8));
+      load_position  = add(new_load(address, 4));
+      wait_dispatched(load_position);
+      issue_store(store_position, 0);
+      tick(4);
+      issue_load(load_position, 0);
+      tick(6);
+      issue_data(store_position, 0);
+      tick();
+    end
+    default: ;
+  endcase
+  wait_written_back(load_position);
+  finish_case();
+endtask
+
+task automatic test_park_conditions(string name);
+  case (name)
+    "park_miss": begin
+      for (int i = 0; i < 8; i++) park_case("miss", i);
+      require(memory.side[0].misses >= 8, "too few forced misses");
+    end
+    "park_tlb": begin
+      for (int i = 0; i < 8; i++) park_case("tlb", i);
+    end
+    "park_retry": begin
+      for (int i = 0; i < 8; i++) park_case("retry", i);
+    end
+    "park_partial": begin
+      for (int i = 0; i < 4; i++) park_case("partial", i);
+      for (int i = 0; i < 4; i++) park_case("alias", i);
+    end
+    "park_data": begin
+      for (int i = 0; i < 8; i++) park_case("data", i);
+    end
+    default: ;
+  endcase
+endtask
+
+// Wait table: a violation trains the load's PC hash, and the same hash then
+// parks behind an older store whose address is unknown.
+task automatic test_park_wait();
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned address = private_address(round, 0);
+    els_op           load;
+    longint unsigned store_position;
+    longint unsigned load_position;
+    int unsigned     replays_before = core[0].replays;
+
+    store_position = add(new_store(address, 8));
+    load           = new_load(address, 8);
+    load.pc_hash   = 100 + round;
+    load_position  = add(load);
+    wait_dispatched(load_position);
+    issue_data(store_position, 0);
+    issue_load(load_position, 0);
+    tick(4);
+    issue_store(store_position, 0);
+    tick(8);
+    require(core[0].replays > replays_before,
+            $sformatf("round %0d: no store-load replay to train the table", round));
+    finish_case();
+
+    // trained: the load must wait for the older store's address
+    store_position = add(new_store(address, 8));
+    load           = new_load(address, 8);
+    load.pc_hash   = 100 + round;
+    load_position  = add(load);
+    wait_dispatched(load_position);
+    replays_before = core[0].replays;
+    issue_data(store_position, 0);
+    issue_load(load_position, 0);
+    tick(10);
+    require(!instance_of(load_position).written_back,
+            $sformatf("round %0d: trained load wrote back before the older store address", round));
+    issue_store(store_position, 0);
+    wait_written_back(load_position);
+    require(core[0].replays == replays_before,
+            $sformatf("round %0d: trained load was replayed", round));
+    finish_case();
+  end
+endtask
+
+// LR and I/O loads go to the sequencer at the head
+task automatic test_park_sequencer();
+  for (int round = 0; round < 6; round++) begin
+    longint unsigned io_address = IO_BASE + 8 * round;
+    longint unsigned address    = private_address(round, 0);
+    els_op           lr = core[0].source.make_atomic(OP_LR, address, 8);
+    els_op           sc = core[0].source.make_atomic(OP_SC, address, 8);
+    longint unsigned first;
+    first = add(new_store(io_address, 8));
+    void'(add(new_load(io_address, 4, round[0])));
+    void'(add(lr));
+    void'(add(sc));
+    void'(add(new_load(address, 8)));
+    wait_dispatched(first + 4);
+    finish_case();
+  end
+  require(nonspec_accepted_count >= 18, $sformatf("only %0d non-speculative requests",
+                                                  nonspec_accepted_count));
+endtask
+
+// ============================================================================
+// Wake in the cycle of the response that names it (fill and refill)
+// ============================================================================
+task automatic test_wake_same_cycle();
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned position;
+    els_hart_side    side = memory.side[0];
+    position = add(new_load(private_address(round, 0), 8));
+    wait_dispatched(position);
+    side.force_answer     = round[0] ? ANSWER_TLB_MISS : ANSWER_MISS;
+    side.force_fill_now   = !round[1];
+    side.force_refill_now = !round[1];
+    if (round[1]) knobs.fill_latency_min = 1;
+    if (round[1]) knobs.fill_latency_max = 1;
+    issue_load(position, round % LOAD_PIPES);
+    tick();
+    wait_written_back(position);
+    side.force_fill_now   = 1'b0;
+    side.force_refill_now = 1'b0;
+    knobs.fill_latency_min = 4;
+    knobs.fill_latency_max = 30;
+    finish_case();
+  end
+endtask
+
+// ============================================================================
+// Store halves: data before, in and after the S4 cycle, all pipes at once
+// ============================================================================
+task automatic test_store_halves();
+  for (int offset = -3; offset <= 3; offset++) begin
+    longint unsigned positions[STORE_PIPES];
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+      positions[pipe] = add(new_store(private_address(pipe, 8 * (offset + 3)), 8));
+    end
+    wait_dispatched(positions[STORE_PIPES-1]);
+    if (offset < 0) begin
+      for (int port = 0; port < STORE_DATA_PORTS; port++) issue_data(positions[port % STORE_PIPES], port);
+      tick(-offset);
+    end
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) issue_store(positions[pipe], pipe);
+    if (offset >= 0) begin
+      tick(offset);
+      for (int port = 0; port < STORE_DATA_PORTS; port++) issue_data(positions[port % STORE_PIPES], port);
+    end
+    tick();
+    finish_case();
+  end
+endtask
+
+// ============================================================================
+// Store TLB miss with younger loads waiting on unknown addresses
+// ============================================================================
+task automatic test_store_tlb_miss();
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned store_position;
+    longint unsigned load_positions[$];
+    longint unsigned address = private_address(round + 4, 0);
+    els_op           load;
+    store_position = add(new_store(address, 8));
+    for (int i = 0; i < 4; i++) begin
+      load         = new_load(address + 8 * (i % 2), 8);
+      load.pc_hash = 200 + round;
+      load_positions.push_back(add(load));
+    end
+    wait_dispatched(load_positions[3]);
+    // the page of the store is dropped, so its translation misses
+    memory.side[0].pages.delete(address & ~(PAGE_BYTES - 1));
+    knobs.tlb_miss_permille = 1000;
+    issue_store(store_position, 0);
+    issue_data(store_position, 0);
+    tick();
+    knobs.tlb_miss_permille = 0;
+    for (int i = 0; i < LOAD_PIPES && i < 4; i++) issue_load(load_positions[i], i);
+    tick();
+    finish_case();
+  end
+  require(memory.side[0].tlb_misses >= 4, "no store translation missed");
+endtask
+
+// ============================================================================
+// Kill and flush at every pipe stage
+// ============================================================================
+task automatic test_kill_stages();
+  for (int stage = 0; stage <= 4; stage++) begin
+    for (int mode = 0; mode < 3; mode++) begin
+      longint unsigned anchor;
+      longint unsigned load_position;
+      longint unsigned store_position;
+      els_op           anchor_op;
+      anchor         = add(new_load(private_address(2, 0), 8));
+      load_position  = add(new_load(private_address(3, 8), 8));
+      store_position = add(new_store(private_address(3, 16), 8));
+      wait_dispatched(store_position);
+      issue_load(anchor, 0);
+      tick(4);
+      issue_load(load_position, LOAD_PIPES - 1);
+      issue_store(store_position, STORE_PIPES - 1);
+      issue_data(store_position, 0);
+      tick(stage + 1);
+      anchor_op = instance_of(anchor);
+      // mode 0 kills after the anchor, mode 1 kills the load itself, mode 2 flushes
+      core[0].forced_kill      = 1'b1;
+      core[0].forced_inclusive = (mode == 1);
+      core[0].forced_flush     = (mode == 2);
+      core[0].forced_kill_rob  = (mode == 1) ? instance_of(load_position).rob : anchor_op.rob;
+      if (mode == 2) core[0].commit_hold = 1'b0;
+      tick();
+      finish_case();
+    end
+  end
+  require(core[0].kills >= 15, $sformatf("only %0d kills", core[0].kills));
+endtask
+
+// ============================================================================
+// Store-load violation from each store pipe
+// ============================================================================
+task automatic test_violation_pipes();
+  for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+    for (int size_index = 0; size_index < 4; size_index++) begin
+      int unsigned     size = 1 << size_index;
+      longint unsigned store_position;
+      longint unsigned load_position;
+      int unsigned     replays_before = core[0].replays;
+      store_position = add(new_store(private_address(pipe, 8 + (8 - size)), size));
+      load_position  = add(new_load(private_address(pipe, 8), 8));
+      wait_dispatched(load_position);
+      issue_data(store_position, pipe % STORE_DATA_PORTS);
+      issue_load(load_position, size_index % LOAD_PIPES);
+      tick(5);
+      issue_store(store_position, pipe);
+      tick(6);
+      require(core[0].replays == replays_before + 1,
+              $sformatf("store pipe %0d size %0d: %0d replays, expected one", pipe, size,
+                        core[0].replays - replays_before));
+      finish_case();
+    end
+  end
+endtask
+
+// ============================================================================
+// Forwarding at every size and offset
+// ============================================================================
+task automatic test_forward_sizes();
+  for (int store_size_index = 0; store_size_index < 4; store_size_index++) begin
+    for (int load_size_index = 0; load_size_index < 4; load_size_index++) begin
+      int unsigned store_size = 1 << store_size_index;
+      int unsigned load_size  = 1 << load_size_index;
+      for (int store_offset = 0; store_offset < 8; store_offset += store_size) begin
+        for (int load_offset = 0; load_offset < 8; load_offset += load_size) begin
+          longint unsigned store_position;
+          longint unsigned load_position;
+          bit              fp = (load_size == 4) && load_offset[2];
+          store_position = add(new_store(private_address(5, store_offset), store_size));
+          load_position  = add(new_load(private_address(5, load_offset), load_size,
+                                        load_offset[1], fp));
+          wait_dispatched(load_position);
+          issue_store(store_position, 0);
+          issue_data(store_position, 0);
+          tick(4);
+          issue_load(load_position, (store_offset + load_offset) % LOAD_PIPES);
+          tick();
+          wait_written_back(load_position);
+          finish_case();
+        end
+      end
+    end
+  end
+endtask
+
+// ============================================================================
+// Queue wraparound with full queues
+// ============================================================================
+task automatic test_queue_wrap();
+  run_cycles(cycle_limit);
+  require(core[0].load_wraps >= 4 && core[0].store_wraps >= 4,
+          $sformatf("only %0d load and %0d store wraps", core[0].load_wraps,
+                    core[0].store_wraps));
+  require(core[0].full_load_queue_cycles > 0 || core[0].full_store_queue_cycles > 0,
+          "the queues never filled");
+endtask
+
+// ============================================================================
+// Measurements
+// ============================================================================
+task automatic test_measure_latency();
+  int unsigned replay_latency;
+  int unsigned loss_latency;
+
+  // load hit, from the cache and forwarded
+  for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+    for (int size_index = 0; size_index < 4; size_index++) begin
+      int unsigned     size = 1 << size_index;
+      longint unsigned store_position;
+      longint unsigned position;
+      els_op           op;
+      position = add(new_load(private_address(pipe, 8), size, 1'b1));
+      wait_dispatched(position);
+      issue_load(position, pipe);
+      tick();
+      wait_written_back(position);
+      op = instance_of(position);
+      $display("MEASURE load hit pipe %0d size %0d: %0d cycles (3)", pipe, size,
+               op.writeback_cycle - op.issue_cycle);
+      require(op.writeback_cycle - op.issue_cycle == 3,
+              $sformatf("load hit pipe %0d: %0d cycles", pipe, op.writeback_cycle - op.issue_cycle));
+      finish_case();
+
+      store_position = add(new_store(private_address(pipe, 16), 8));
+      position       = add(new_load(private_address(pipe, 16), size));
+      wait_dispatched(position);
+      issue_store(store_position, 0);
+      issue_data(store_position, 0);
+      tick(4);
+      issue_load(position, pipe);
+      tick();
+      wait_written_back(position);
+      op = instance_of(position);
+      $display("MEASURE forwarded load pipe %0d size %0d: %0d cycles (3)", pipe, size,
+               op.writeback_cycle - op.issue_cycle);
+      require(op.writeback_cycle - op.issue_cycle == 3,
+              $sformatf("forwarded load pipe %0d: %0d cycles", pipe,
+                        op.writeback_cycle - op.issue_cycle));
+      finish_case();
+    end
+  end
+
+  // store address to store-load replay, each store pipe
+  for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+    longint unsigned store_position;
+    longint unsigned load_position;
+    longint unsigned issued;
+    store_position = add(new_store(private_address(6, 0), 8));
+    load_position  = add(new_load(private_address(6, 0), 8));
+    wait_dispatched(load_position);
+    issue_data(store_position, 0);
+    issue_load(load_position, 0);
+    tick(5);
+    measure_replay    = 1'b1;
+    replay_seen_cycle = 0;
+    issue_store(store_position, pipe);
+    tick();
+    issued = els_cycle;
+    tick(8);
+    measure_replay = 1'b0;
+    replay_latency = int'(replay_seen_cycle - issued);
+    $display("MEASURE store address pipe %0d to replay: %0d cycles (4)", pipe, replay_latency);
+    require(replay_seen_cycle != 0 && replay_latency == 4,
+            $sformatf("store pipe %0d to replay: %0d cycles", pipe, replay_latency));
+    finish_case();
+  end
+
+  // line loss to ordering replay: an older load with unknown address keeps
+  // the younger performed load unbound
+  begin
+    longint unsigned older_position;
+    longint unsigned younger_position;
+    older_position   = add(new_load(private_address(7, 0), 8));
+    younger_position = add(new_load(private_address(8, 0), 8));
+    wait_dispatched(younger_position);
+    issue_load(younger_position, 0);
+    tick(5);
+    measure_replay    = 1'b1;
+    replay_seen_cycle = 0;
+    memory.side[0].loss_queue.push_back(els_line(private_address(8, 0)));
+    tick(8);
+    measure_replay = 1'b0;
+    loss_latency   = int'(replay_seen_cycle - memory.side[0].loss_cycle);
+    $display("MEASURE line loss to ordering replay: %0d cycles (3)", loss_latency);
+    require(replay_seen_cycle != 0 && loss_latency == 3,
+            $sformatf("line loss to replay: %0d cycles", loss_latency));
+    finish_case();
+  end
+endtask
+
+// Every pipe and port busy each cycle while loads hit, full groups while
+// entries are free, and one store drained per cycle.
+task automatic test_throughput();
+  int unsigned window = 2000;
+  int unsigned pipe_idle[LOAD_PIPES + STORE_PIPES];
+  int unsigned cycles_with_work = 0;
+  int unsigned short_groups = 0;
+  int unsigned drain_bubbles = 0;
+  int unsigned latency_other = 0;
+
+  core[0].full_rate = 1'b1;
+  run_cycles(200);
+  foreach (pipe_idle[i]) pipe_idle[i] = 0;
+  for (int cycle = 0; cycle < window; cycle++) begin
+    tick();
+    if (load_allowed[0] !== '1 || store_allowed[0] !== '1) pipe_idle[0]++;
+    if (dispatch_status[0].free_loads >= WIDTH && dispatch_status[0].free_stores >= WIDTH &&
+        !dispatch_status[0].block) begin
+      cycles_with_work++;
+      if (dispatch[0].slot[WIDTH-1].valid !== 1'b1) short_groups++;
+    end
+    if (core[0].drain_pending.size() >= 2 && drain[0].valid !== 1'b1) drain_bubbles++;
+  end
+  foreach (core[0].latency_count[latency]) begin
+    if (latency != 3) latency_other += core[0].latency_count[latency];
+  end
+  $display("MEASURE throughput over %0d cycles: issue not allowed in %0d, short groups %0d of %0d, drain bubbles %0d, writebacks not at 3 cycles %0d",
+           window, pipe_idle[0], short_groups, cycles_with_work, drain_bubbles, latency_other);
+  require(pipe_idle[0] == 0, $sformatf("issue not allowed in %0d cycles", pipe_idle[0]));
+  require(short_groups == 0, $sformatf("%0d short groups with entries free", short_groups));
+  require(drain_bubbles == 0, $sformatf("%0d cycles without a drain", drain_bubbles));
+  require(latency_other == 0, $sformatf("%0d loads not written back in 3 cycles", latency_other));
+  core[0].full_rate = 1'b0;
+endtask
+
+// ============================================================================
+// I/O store, FENCE o,i, I/O load: the store reaches memory before the read
+// ============================================================================
+task automatic test_fence_io();
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned load_position;
+    int unsigned     drained_before = core[0].reference.stores_drained;
+    longint unsigned read_count = nonspec_accepted_count;
+    void'(add(new_store(IO_BASE + 8 * round, 8)));
+    void'(add(core[0].source.make_fence(FENCE_O, FENCE_I)));
+    load_position = add(new_load(IO_BASE + 8 * round, 8));
+    wait_dispatched(load_position);
+    finish_case();
+    require(core[0].reference.stores_drained == drained_before + 1 &&
+            nonspec_accepted_count == read_count + 1,
+            $sformatf("round %0d: %0d drains and %0d reads", round,
+                      core[0].reference.stores_drained - drained_before,
+                      nonspec_accepted_count - read_count));
+  end
+endtask
+
+// Every AMO function at both sizes, and LR/SC pairs
+task automatic test_atomics();
+  for (int amo = 0; amo < 9; amo++) begin
+    for (int size = 4; size <= 8; size += 4) begin
+      els_op op = core[0].source.make_atomic(OP_AMO, private_address(amo % 4, 8), size);
+      op.amo = amo_function_e'(amo);
+      void'(add(new_store(private_address(amo % 4, 8), 8)));
+      void'(add(op));
+      wait_dispatched(add(new_load(private_address(amo % 4, 8), 8)));
+      finish_case();
+    end
+  end
+endtask
+
+// ============================================================================
+// Dispatch of the directed tests
+// ============================================================================
+task automatic run_directed(string name);
+  case (name)
+    "park_miss", "park_tlb", "park_retry", "park_partial", "park_data":
+      fork test_park_conditions(name); join
+    "park_wait":       fork test_park_wait(); join
+    "park_sequencer":  fork test_park_sequencer(); join
+    "wake_same_cycle": fork test_wake_same_cycle(); join
+    "store_halves":    fork test_store_halves(); join
+    "store_tlb_miss":  fork test_store_tlb_miss(); join
+    "kill_stages":     fork test_kill_stages(); join
+    "violation_pipes": fork test_violation_pipes(); join
+    "forward_sizes":   fork test_forward_sizes(); join
+    "queue_wrap":      fork test_queue_wrap(); join
+    "measure_latency": fork test_measure_latency(); join
+    "throughput":      fork test_throughput(); join
+    "fence_io":        fork test_fence_io(); join
+    "atomics":         fork test_atomics(); join
+    default: ;
+  endcase
+endtask
