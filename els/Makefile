@@ -1,0 +1,114 @@
+# ==============================================================================
+# Makefile : lint, elaboration, regression and model targets
+# ==============================================================================
+
+.DEFAULT_GOAL := help
+SHELL         := /bin/bash
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+BUILD_DIR        ?= build
+BUILDS           ?= large small
+TOP              ?= els_top
+TB_TOP           ?= els_tb
+REGRESSION       ?= dv/tests/regression.list
+JOBS             ?= $(shell nproc)
+TEST_TIMEOUT     ?= 900
+TEST_PLUSARGS    ?=
+TEST_RESULTS     ?=
+VERILATOR_LINES  ?= first
+VERILATOR_GROUPS ?= 16
+PYTHON           ?= python3
+CC               := gcc
+TOOLS_DIR        := $(abspath ../tools)
+
+# ------------------------------------------------------------------------------
+# Sources
+# ------------------------------------------------------------------------------
+RTL_SOURCES_large := -f rtl/large.f
+RTL_SOURCES_small := -f rtl/small.f
+RTL_SOURCES_formal := -f rtl/formal.f
+
+# The simulator commands of the shared flow take these, and this block has
+# no instruction-set model of its own in the testbench.
+ISS_SOURCES :=
+ISS_OBJECT  :=
+ISS_DEFINES :=
+CHECKERS    := $(sort $(wildcard dv/checkers/*.sv))
+TESTBENCH   := -f dv/tb.f
+
+include $(TOOLS_DIR)/flow.mk
+-include model/model.mk
+
+# ------------------------------------------------------------------------------
+# Lint waivers
+# ------------------------------------------------------------------------------
+VERILATOR_WAIVERS := rtl/lint/els_waivers.vlt
+FORMAT_FLAGS      := rtl/lint/verible_format.flags
+FORMAT_SOURCES    := $(sort $(wildcard rtl/*/*.sv rtl/config/*/*.sv dv/checkers/*.sv))
+SLANG_FLAGS       := -Wextra -Wpedantic -Werror
+# Width casts that do nothing in one build are needed in another
+SLANG_FLAGS       += -Wno-useless-cast
+
+# ------------------------------------------------------------------------------
+# Verilator testbench build
+# ------------------------------------------------------------------------------
+# Lint and style warnings are the lint target's job, so the testbench build
+# stops only on warnings that change what is simulated.
+VERILATOR_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+                     --output-split 20000 --output-groups $(VERILATOR_GROUPS) \
+                     -MAKEFLAGS "$(VERILATOR_OPT)" \
+                     --top-module {top} -Mdir {dir} -o simulation \
+                     {sources}
+VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
+                     +verilator+rand+reset+2 {plusargs}
+
+# ------------------------------------------------------------------------------
+# Targets
+# ------------------------------------------------------------------------------
+.PHONY: help lint lint-format format elab test
+
+help:
+	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
+	@echo "make format   format every RTL file and bound checker in place"
+	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make test     regression on the simulator, a subset on Verilator"
+	@echo "make model    the two ordering models, outside CI"
+	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
+
+lint: lint-format $(addprefix lint-,$(BUILDS) formal)
+
+# Every RTL file and bound checker must be left unchanged by the formatter
+lint-format:
+	@status=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "lint: $$file is not formatted (make format)"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_SOURCES)
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(RTL_SOURCES_$*)
+	slang --top $(TOP) $(SLANG_FLAGS) $(RTL_SOURCES_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
+
+test:
+	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
+	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  $(if $(TEST_RESULTS),--results $(TEST_RESULTS)) \
+	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
+	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
+	  --run '$(SIM_RUN)' --lines all \
+	  --simulator verilator --check '' --compile '$(VERILATOR_COMPILE)' \
+	  --run '$(VERILATOR_RUN)' --lines $(VERILATOR_LINES)
