@@ -11,9 +11,10 @@ import subprocess
 import sys
 from pathlib import Path
 
-TREE = ["Makefile", "rtl", "dv", "tools", "formal", "sw"]
+TREE = ["Makefile", "rtl", "dv", "formal", "sw"]
 MAX_WAIVED = 2
 REQUIRED_ROWS = 30
+TOOLS_DIR = Path.cwd().parent / "tools"
 
 
 def read_table(path):
@@ -119,7 +120,10 @@ def run_tests(tree, folder, lines, options):
     regression.write_text("\n".join(lines) + "\n")
     results = folder / "results.tsv"
     results.unlink(missing_ok=True)
-    command = ["make", "-C", str(tree), "test", f"REGRESSION={regression.resolve()}",
+    # The copy holds the block only, so it takes the shared tool includes from
+    # the repository
+    command = ["make", "-C", str(tree), "test", f"TOOLS_DIR={TOOLS_DIR}",
+               f"REGRESSION={regression.resolve()}",
                f"BUILD_DIR={(folder / 'build').resolve()}", f"TEST_RESULTS={results.resolve()}",
                "VERILATOR_LINES=none", "JOBS=1", "PROGRAMS=", "FORMAL_SIM_SEEDS=", f"TEST_TIMEOUT={options.timeout}"]
     with open(folder / "make.log", "w") as log:
