@@ -3,3 +3,12 @@
 // ============================================================================
 
 `verilator_config
+
+// Units take the shared structs whole and read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used*"
+
+// The sizes package also serves units and testbench code not in every build
+lint_off -rule UNUSEDPARAM -file "*rtl/config/*"
+
+// Shared widths are declared once for every unit, not all of which use each
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/els_pkg.sv"
