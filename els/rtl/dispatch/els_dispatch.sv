@@ -124,8 +124,16 @@ module els_dispatch
       dispatch_allocation_a[slot].slot        = core_dispatch_group.slot[slot];
       dispatch_allocation_a[slot].load_valid  = slot_takes_load_a[slot] & accept_a;
       dispatch_allocation_a[slot].store_valid = slot_takes_store_a[slot] & accept_a;
-      dispatch_allocation_a[slot].load_index  = load_tail_step[slot_load_rank_a[slot]];
-      dispatch_allocation_a[slot].store_index = store_tail_step[slot_store_rank_a[slot]];
+      dispatch_allocation_a[slot].load_index  = load_tail_step[0];
+      dispatch_allocation_a[slot].store_index = store_tail_step[0];
+      for (int rank = 1; rank < WIDTH; rank++) begin
+        if (slot_load_rank_a[slot] == SLOT_COUNT_W'(rank)) begin
+          dispatch_allocation_a[slot].load_index = load_tail_step[rank];
+        end
+        if (slot_store_rank_a[slot] == SLOT_COUNT_W'(rank)) begin
+          dispatch_allocation_a[slot].store_index = store_tail_step[rank];
+        end
+      end
     end
   end
 
@@ -140,8 +148,16 @@ module els_dispatch
   logic store_tail_enable;
 
   always_comb begin
-    load_tail_d  = load_tail_step[load_count_a];
-    store_tail_d = store_tail_step[store_count_a];
+    load_tail_d  = load_tail_q;
+    store_tail_d = store_tail_q;
+    for (int step = 1; step <= WIDTH; step++) begin
+      if (load_count_a == SLOT_COUNT_W'(step)) begin
+        load_tail_d = load_tail_step[step];
+      end
+      if (store_count_a == SLOT_COUNT_W'(step)) begin
+        store_tail_d = store_tail_step[step];
+      end
+    end
     if (load_queue_restore_q.valid) begin
       load_tail_d = load_queue_restore_q.tail;
     end

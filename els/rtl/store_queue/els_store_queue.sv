@@ -148,10 +148,11 @@ module els_store_queue
     end
   end
 
-  function automatic sq_t entry_position(input entry_index_t index, input sq_mask_t onehot);
+  function automatic sq_t entry_position(input sq_mask_t onehot, input sq_mask_t upper,
+                                         input logic head_wrap);
     sq_t position;
-    position.index = index;
-    position.wrap  = (|(onehot & entry_upper)) ? head_q.wrap : ~head_q.wrap;
+    position.index = encode(onehot);
+    position.wrap  = (|(onehot & upper)) ? head_wrap : ~head_wrap;
     return position;
   endfunction
 
@@ -247,22 +248,21 @@ module els_store_queue
 
   assign restore_onehot        = oldest_one(squash_q, entry_upper);
   assign restore_d.valid       = |squash_q;
-  assign restore_d.tail        = entry_position(encode(restore_onehot), restore_onehot);
+  assign restore_d.tail        = entry_position(restore_onehot, entry_upper, head_q.wrap);
 
   assign store_queue_restore_q = restore_q;
 
   // ==========================================================================
   // Drain and release
   // ==========================================================================
-  drain_t       drain_q;
-  logic         drain_accept;
-  logic         release_head;
-  logic         head_advance;
-  sq_t          head_d;
-  entry_index_t head_next;
-  sq_mask_t     entry_free;
-  logic         drain_load;
-  drain_t       drain_d;
+  drain_t   drain_q;
+  logic     drain_accept;
+  logic     release_head;
+  logic     head_advance;
+  sq_t      head_d;
+  sq_mask_t entry_free;
+  logic     drain_load;
+  drain_t   drain_d;
 
   assign store_queue_drain_q = drain_q;
 
@@ -275,7 +275,6 @@ module els_store_queue
   )];
   assign head_advance = drain_accept | release_head;
   assign head_d = head_advance ? sq_increment(head_q) : head_q;
-  assign head_next = read_entry(head_d.index);
 
   always_comb begin
     entry_free = '0;
@@ -289,11 +288,13 @@ module els_store_queue
   assign drain_load = ~drain_q.valid | memory_drain_ready;
 
   always_comb begin
-    drain_d.valid   = valid_q[head_next] & committed_q[head_next] & ~atomic_q[head_next];
-    drain_d.address = address_q[head_next].physical;
-    drain_d.data    = byte_lanes(data_q[head_next], address_q[head_next].physical[2:0]);
-    drain_d.mask    = address_q[head_next].mask;
-    drain_d.io      = address_q[head_next].io;
+    drain_d.valid = valid_q[read_entry(head_d.index)] &
+      committed_q[read_entry(head_d.index)] & ~atomic_q[read_entry(head_d.index)];
+    drain_d.address = address_q[read_entry(head_d.index)].physical;
+    drain_d.data = byte_lanes(data_q[read_entry(head_d.index)],
+                              address_q[read_entry(head_d.index)].physical[2:0]);
+    drain_d.mask = address_q[read_entry(head_d.index)].mask;
+    drain_d.io = address_q[read_entry(head_d.index)].io;
   end
 
   // ==========================================================================
@@ -305,7 +306,11 @@ module els_store_queue
   always_comb begin
     commit_d = commit_q;
     if (commit_any) begin
-      commit_d = commit_skip ? commit_step[core_commit.stores+1] : commit_step[core_commit.stores];
+      for (int step = 1; step <= WIDTH; step++) begin
+        if (core_commit.stores == SLOT_COUNT_W'(step)) begin
+          commit_d = commit_skip ? commit_step[step+1] : commit_step[step];
+        end
+      end
     end else if (atomic_retired || (release_head && (commit_q == head_q))) begin
       commit_d = commit_step[1];
     end
@@ -399,7 +404,7 @@ module els_store_queue
   assign replay_ready                   = valid_q & parked_q & woken_q & ~entry_squash;
   assign replay_onehot                  = oldest_one(replay_ready, entry_upper);
   assign replay_pick                    = |replay_ready;
-  assign replay_position                = entry_position(encode(replay_onehot), replay_onehot);
+  assign replay_position                = entry_position(replay_onehot, entry_upper, head_q.wrap);
 
   assign store_queue_store_pipe_slot_s1 = replay_slot_q;
   assign store_queue_issue_allowed_q    = issue_allowed_q;
@@ -554,8 +559,8 @@ module els_store_queue
       replay_slot_q.valid <= replay_pending_q & ~rob_killed(replay_rob_q, core_kill);
       if (replay_pick) begin
         replay_index_q   <= replay_position;
-        replay_address_q <= address_q[encode(replay_onehot)].virtual_address;
-        replay_rob_q     <= static_q[encode(replay_onehot)].rob;
+        replay_address_q <= address_q[read_entry(encode(replay_onehot))].virtual_address;
+        replay_rob_q     <= static_q[read_entry(encode(replay_onehot))].rob;
       end
       if (replay_pending_q) begin
         replay_slot_q.index   <= replay_index_q;
@@ -632,7 +637,7 @@ module els_store_queue
       oldest_unknown_q <= '0;
     end else begin
       oldest_unknown_q.valid <= |entry_unknown_l2;
-      oldest_unknown_q.store <= entry_position(encode(unknown_onehot), unknown_onehot);
+      oldest_unknown_q.store <= entry_position(unknown_onehot, entry_upper, head_q.wrap);
     end
   end
 
@@ -647,17 +652,19 @@ module els_store_queue
   assign store_queue_atomic_head_q = atomic_head_q;
 
   always_comb begin
-    atomic_head_d.valid = valid_q[head_next] & ~entry_squash[head_next];
+    atomic_head_d.valid =
+      valid_q[read_entry(head_d.index)] & ~entry_squash[read_entry(head_d.index)];
     atomic_head_d.index = head_d;
-    atomic_head_d.kind = static_q[head_next].kind;
-    atomic_head_d.address_valid = address_valid_q[head_next];
-    atomic_head_d.data_valid = data_valid_q[head_next];
-    atomic_head_d.physical = address_q[head_next].physical;
-    atomic_head_d.virtual_address = address_q[head_next].virtual_address;
-    atomic_head_d.data = byte_lanes(data_q[head_next], address_q[head_next].physical[2:0]);
-    atomic_head_d.mask = address_q[head_next].mask;
-    atomic_head_d.io = address_q[head_next].io;
-    atomic_head_d.exception = address_q[head_next].exception;
+    atomic_head_d.kind = static_q[read_entry(head_d.index)].kind;
+    atomic_head_d.address_valid = address_valid_q[read_entry(head_d.index)];
+    atomic_head_d.data_valid = data_valid_q[read_entry(head_d.index)];
+    atomic_head_d.physical = address_q[read_entry(head_d.index)].physical;
+    atomic_head_d.virtual_address = address_q[read_entry(head_d.index)].virtual_address;
+    atomic_head_d.data = byte_lanes(data_q[read_entry(head_d.index)],
+                                    address_q[read_entry(head_d.index)].physical[2:0]);
+    atomic_head_d.mask = address_q[read_entry(head_d.index)].mask;
+    atomic_head_d.io = address_q[read_entry(head_d.index)].io;
+    atomic_head_d.exception = address_q[read_entry(head_d.index)].exception;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
