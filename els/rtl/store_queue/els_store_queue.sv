@@ -355,9 +355,9 @@ module els_store_queue
   // ==========================================================================
   // Store data
   // ==========================================================================
-  sq_mask_t         entry_data_write;
-  data_t            entry_data_d     [         ENTRIES];
-  data_completion_t data_completion_d[STORE_DATA_PORTS];
+  sq_mask_t                                entry_data_write;
+  data_t                                   entry_data_d      [ENTRIES];
+  data_completion_t [STORE_DATA_PORTS-1:0] data_completion_d;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
