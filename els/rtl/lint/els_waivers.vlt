@@ -12,3 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/config/*"
 
 // Shared widths are declared once for every unit, not all of which use each
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/els_pkg.sv"
+
+// Synchronizer stages are reset asynchronously and shift a constant in
+lint_off -rule SYNCASYNCNET -file "*rtl/common/els_reset_sync.sv"
