@@ -56,6 +56,10 @@ class els_core;
   bit                store_allowed[STORE_PIPES];
   bit                limit_valid;
   longint unsigned   limit;
+  bit                nonspec_busy;
+  longint unsigned   replay_outstanding;
+  bit                released_maybe;
+  longint unsigned   released_entry;
   bit                head_performing;
 
   // ==========================================================================
@@ -152,6 +156,7 @@ class els_core;
     by_rob.delete();
     replay_answers.delete();
     drain_pending.delete();
+    replay_outstanding = 0;
     reference.reset();
     rob_head          = 0;
     rob_tail          = 0;
@@ -220,6 +225,23 @@ class els_core;
     return by_rob[serial];
   endfunction
 
+  function bit sc_at_head();
+    els_op head = head_op();
+    return head != null && head.kind inside {OP_SC, OP_AMO} && !head.write_seen;
+  endfunction
+
+  // Takes the unit's store tail when a squashed head AMO or SC had already
+  // left the store queue
+  function bit adopt_store_tail(longint unsigned seen);
+    if (!released_maybe || store_tail != released_entry || seen != store_code(store_tail + 1)) begin
+      return 1'b0;
+    end
+    store_tail++;
+    store_head++;
+    released_maybe = 1'b0;
+    return 1'b1;
+  endfunction
+
   function els_op head_op();
     foreach (rob[i]) if (!rob[i].other) return rob[i];
     return null;
@@ -246,6 +268,11 @@ class els_core;
       els_fail($sformatf("hart %0d: writeback destination %0d for %s, expected %0d", hart,
                          destination, op.describe(), op.destination));
     end
+    if (op.kind inside {OP_AMO, OP_SC} && !(op.address_done && op.data_done)) begin
+      els_fail($sformatf("hart %0d: writeback of %s before both of its halves", hart,
+                         op.describe()));
+    end
+    if (op.kind inside {OP_AMO, OP_SC} && !op.write_seen) store_head++;
     op.written_back    = 1'b1;
     op.writeback_cycle = els_cycle;
     op.value           = data;
@@ -258,11 +285,20 @@ class els_core;
     if (trace) $display("%0d hart %0d writeback %s data %016h", els_cycle, hart, op.describe(), data);
   endfunction
 
+  // Misaligned first, then the fault page. An AMO, LR or SC to an I/O address
+  // writes back with an access fault, while its address half has none.
+  function exception_e expected_exception(els_op op, bit at_writeback);
+    if (reference.expect_misaligned(op)) return EXCEPTION_MISALIGNED;
+    if (reference.expect_fault(op)) return EXCEPTION_PAGE_FAULT;
+    if (at_writeback && op.kind inside {OP_AMO, OP_LR, OP_SC} && els_is_io(op.address)) begin
+      return EXCEPTION_ACCESS_FAULT;
+    end
+    return EXCEPTION_NONE;
+  endfunction
+
   function void check_exception(els_op op, exception_e exception, longint unsigned address,
                                 string where);
-    exception_e expected = EXCEPTION_NONE;
-    if (reference.expect_misaligned(op)) expected = EXCEPTION_MISALIGNED;
-    else if (reference.expect_fault(op)) expected = EXCEPTION_PAGE_FAULT;
+    exception_e expected = expected_exception(op, where == "writeback");
     if (exception != expected) begin
       els_fail($sformatf("hart %0d: %s exception %s for %s, expected %s", hart, where,
                          exception.name(), op.describe(), expected.name()));
@@ -294,6 +330,7 @@ class els_core;
                          op.describe()));
     end
     op.address_done = 1'b1;
+    if (trace) $display("%0d hart %0d address completion %s", els_cycle, hart, op.describe());
     check_exception(op, exception, address, "address completion");
   endfunction
 
@@ -321,6 +358,15 @@ class els_core;
                          hart, cause.name(), rob_value));
       return;
     end
+    if (replay_outstanding != 0 && by_rob.exists(replay_outstanding) &&
+        op.rob >= replay_outstanding) begin
+      els_fail($sformatf("hart %0d: replay of %s while an older replay is outstanding", hart,
+                         op.describe()));
+    end
+    if (replay_outstanding == 0 || !by_rob.exists(replay_outstanding) ||
+        op.rob < replay_outstanding) begin
+      replay_outstanding = op.rob;
+    end
     replays++;
     if (cause == CAUSE_STORE_LOAD) replays_store_load++;
     else replays_ordering++;
@@ -343,8 +389,10 @@ class els_core;
     els_op           kept[$];
     longint unsigned new_load_tail  = load_tail;
     longint unsigned new_store_tail = store_tail;
+    els_op           head;
 
     if (flush) first = rob_head;
+    head = head_op();
     if (trap) begin
       restart       = head_op().position + 1;
       restart_known = 1'b1;
@@ -364,6 +412,12 @@ class els_core;
         restart_known = 1'b1;
       end
       if (op.takes_load_entry() && op.load_index < new_load_tail) new_load_tail = op.load_index;
+
+      // A failing or faulting AMO or SC at the head may have freed its entry
+      if (op.kind inside {OP_AMO, OP_SC} && !op.write_seen && op == head) begin
+        released_maybe = 1'b1;
+        released_entry = op.store_index;
+      end
       if (op.takes_store_entry() && op.store_index < new_store_tail) begin
         new_store_tail = op.store_index;
       end
@@ -375,6 +429,7 @@ class els_core;
 
     // The wrong path ends with its branch's kill or any older one
     if (wrong_path && (branch_squashed || point == branch.rob)) begin
+      branch.mispredict = 1'b0;
       if (!trap && (!restart_known || resume_position < restart)) begin
         restart       = resume_position;
         restart_known = 1'b1;
@@ -387,6 +442,7 @@ class els_core;
     foreach (replay_answers[i]) begin
       if (replay_answers[i].rob >= first) replay_answers[i].rob = 0;
     end
+    if (replay_outstanding >= first) replay_outstanding = 0;
     kill_valid      = !flush;
     kill_flush      = flush;
     kill_inclusive  = inclusive;
@@ -401,12 +457,20 @@ class els_core;
     return op.rob;
   endfunction
 
+  // The head is irrevocable once the memory side took its first request; the
+  // output says so one cycle late, so the model's own record counts too.
+  function bit head_irrevocable();
+    els_op head = head_op();
+    if (head_performing || nonspec_busy) return 1'b1;
+    return head != null && head.nonspec_requests != 0;
+  endfunction
+
   function bit pick_kill();
     els_op head = head_op();
 
     // trap at the head
     if (head != null && rob.size() != 0 && rob[0] == head && head.exception && head.complete() &&
-        !head_performing && !commit_hold) begin
+        !head_irrevocable() && !commit_hold) begin
       traps++;
       flushes++;
       apply_kill(rob_head, 1'b1, 1'b1, 1'b1);
@@ -444,7 +508,7 @@ class els_core;
 
     // random inclusive kill, never at an irrevocable head
     if (rob.size() > 1 && random.chance(knobs.inclusive_kill_permille)) begin
-      int unsigned index = random.range(head_performing ? 1 : 0, rob.size() - 1);
+      int unsigned index = random.range(head_irrevocable() ? 1 : 0, rob.size() - 1);
       if (index < rob.size()) begin
         inclusive_kills++;
         apply_kill(rob[index].rob, 1'b1, 1'b0, 1'b0);
@@ -453,7 +517,7 @@ class els_core;
     end
 
     // interrupt
-    if ((interrupt_request || random.chance(knobs.interrupt_permille)) && !head_performing &&
+    if ((interrupt_request || random.chance(knobs.interrupt_permille)) && !head_irrevocable() &&
         rob.size() != 0) begin
       interrupt_request = 1'b0;
       flushes++;
@@ -476,6 +540,7 @@ class els_core;
     if (commit_hold || random.chance(knobs.commit_stall_permille)) return;
     while (rob.size() != 0 && memory_commits < WIDTH) begin
       els_op op = rob[0];
+      if (op.other && !op.complete()) break;
       if (!op.other) begin
         if (!op.complete() || op.exception) break;
         if (!older_than_limit(op)) break;
@@ -504,11 +569,10 @@ class els_core;
       load_head++;
       committed_loads++;
     end
-    if (op.takes_store_entry()) begin
+    if (op.kind == OP_STORE) begin
       commit_stores++;
       committed_stores++;
-      if (op.kind == OP_STORE) drain_pending.push_back(op);
-      else store_head++;
+      drain_pending.push_back(op);
     end
     if (op.kind == OP_SC) check_sc(op);
     if (op.kind == OP_AMO) check_amo(op);
@@ -582,7 +646,7 @@ class els_core;
       NONSPEC_UNLOCKING_WRITE: begin
         longint unsigned old      = els_raw(op.read_data, op.address, op.size);
         longint unsigned expected_data = els_amo_result(op.amo, old, op.data, op.size);
-        longint unsigned seen     = (op.size == 4) ? (request.data & 64'hFFFF_FFFF) : request.data;
+        longint unsigned seen     = els_raw(request.data, op.address, op.size);
         if (seen != expected_data) begin
           els_fail($sformatf("hart %0d: unlocking write %016h for %s old %016h operand %016h, expected %016h",
                              hart, request.data, op.describe(), old, op.data, expected_data));
@@ -590,10 +654,11 @@ class els_core;
         op.write_seen     = 1'b1;
         op.write_success  = 1'b1;
         op.write_sequence = request.write_sequence;
+        store_head++;
       end
       NONSPEC_CONDITIONAL_WRITE: begin
         longint unsigned expected_data = (op.size == 4) ? (op.data & 64'hFFFF_FFFF) : op.data;
-        longint unsigned seen = (op.size == 4) ? (request.data & 64'hFFFF_FFFF) : request.data;
+        longint unsigned seen = els_raw(request.data, op.address, op.size);
         if (seen != expected_data) begin
           els_fail($sformatf("hart %0d: conditional write %016h for %s", hart, request.data,
                              op.describe()));
@@ -601,6 +666,7 @@ class els_core;
         op.write_seen     = 1'b1;
         op.write_success  = request.success;
         op.write_sequence = request.write_sequence;
+        store_head++;
       end
       default: ;
     endcase
@@ -635,7 +701,7 @@ class els_core;
     int unsigned stores_taken = 0;
     int unsigned count        = 0;
 
-    if (dispatch_block) return;
+    if (dispatch_block || source.idle) return;
     if (first_cycle_due) begin
       first_cycle_due = 1'b0;
       if (!fill_group()) els_fail($sformatf("hart %0d: no full group in the first cycle", hart));
@@ -686,6 +752,8 @@ class els_core;
       end
       if (!op.wrong_path) fetch_position++;
       add_rob(op);
+      if (trace) $display("%0d hart %0d dispatch slot %0d entries %0d/%0d %s", els_cycle, hart,
+                          count, op.load_index, op.store_index, op.describe());
       slot[count++] = op;
       dispatched++;
     end
@@ -739,14 +807,23 @@ class els_core;
   // ==========================================================================
   // Issue
   // ==========================================================================
-  function void issue_step();
+  function bit forced(els_op op);
+    foreach (forced_load[i]) if (forced_load[i] == op) return 1'b1;
+    foreach (forced_store[i]) if (forced_store[i] == op) return 1'b1;
+    foreach (forced_data[i]) if (forced_data[i] == op) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Random issue stops in a kill cycle; a directed issue goes out even then,
+  // so a case can kill an operation in its first stage.
+  function void issue_step(bit killed);
     els_op loads[$];
     els_op stores[$];
     els_op data[$];
 
     foreach (rob[i]) begin
       els_op op = rob[i];
-      if (op.other || op.dispatch_cycle >= els_cycle) continue;
+      if (op.other || op.dispatch_cycle >= els_cycle || forced(op)) continue;
       if (op.uses_load_pipe() && !op.address_issued) loads.push_back(op);
       if (op.uses_store_pipe() && !op.address_issued) stores.push_back(op);
       if (op.uses_store_pipe() && !op.data_issued) data.push_back(op);
@@ -755,7 +832,7 @@ class els_core;
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       els_op op = forced_load[pipe];
       forced_load[pipe] = null;
-      if (op == null && random_issue && loads.size() != 0 &&
+      if (op == null && random_issue && !killed && loads.size() != 0 &&
           (full_rate || random.chance(knobs.issue_permille))) begin
         int unsigned index = full_rate ? 0 : random.below(loads.size());
         op = loads[index];
@@ -769,12 +846,14 @@ class els_core;
       op.address_issued = 1'b1;
       op.issue_cycle    = els_cycle;
       load_issue[pipe]  = op;
+      if (trace) $display("%0d hart %0d issue pipe %0d entry %0d %s", els_cycle, hart, pipe,
+                          op.load_index, op.describe());
     end
 
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
       els_op op = forced_store[pipe];
       forced_store[pipe] = null;
-      if (op == null && random_issue && stores.size() != 0 &&
+      if (op == null && random_issue && !killed && stores.size() != 0 &&
           (full_rate || random.chance(knobs.issue_permille))) begin
         int unsigned index = full_rate ? 0 : random.below(stores.size());
         op = stores[index];
@@ -788,12 +867,14 @@ class els_core;
       op.address_issued = 1'b1;
       op.address_cycle  = els_cycle;
       store_issue[pipe] = op;
+      if (trace) $display("%0d hart %0d store issue pipe %0d entry %0d %s", els_cycle, hart, pipe,
+                          op.store_index, op.describe());
     end
 
     for (int port = 0; port < DATA_PORTS; port++) begin
       els_op op = forced_data[port];
       forced_data[port] = null;
-      if (op == null && random_issue && data.size() != 0 &&
+      if (op == null && random_issue && !killed && data.size() != 0 &&
           (full_rate || random.chance(knobs.data_permille))) begin
         int unsigned index = full_rate ? 0 : random.below(data.size());
         op = data[index];
@@ -812,15 +893,17 @@ class els_core;
   function void cycle();
     bit killed;
     clear_outputs();
-    commit_head = rob_head;
     commit_step();
+    commit_head = rob_head;
     killed = pick_kill();
-    if (!killed) issue_step();
+    issue_step(killed);
     dispatch_step(killed);
   endfunction
 
+  // Nothing in flight and nothing left to fetch
   function bit idle();
-    return rob.size() == 0 && drain_pending.size() == 0;
+    if (rob.size() != 0 || drain_pending.size() != 0) return 1'b0;
+    return source.idle || (source.scripted && !source.available(fetch_position));
   endfunction
 
   function void report();

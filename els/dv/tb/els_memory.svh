@@ -493,8 +493,7 @@ class els_memory_side;
       end
       NONSPEC_UNLOCKING_WRITE: begin
         if (!can_write(int'(hart), line)) return 1'b0;
-        request.write_sequence = apply_write(int'(hart), request.address,
-                                             request.data << (8 * (request.address & 7)), mask);
+        request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
         s.locked = 1'b0;
       end
       NONSPEC_LR_READ: begin
@@ -507,8 +506,7 @@ class els_memory_side;
         request.success = s.reservation_valid && s.reservation_line == line &&
                           !random.chance(knobs.sc_fail_permille);
         if (request.success) begin
-          request.write_sequence = apply_write(int'(hart), request.address,
-                                               request.data << (8 * (request.address & 7)), mask);
+          request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
         end
         s.reservation_valid = 1'b0;
       end

@@ -30,7 +30,7 @@ class els_program;
     return PRIVATE_BASE + hart * PRIVATE_STRIDE + line * LINE_BYTES;
   endfunction
 
-  function longint unsigned pick_address(int unsigned size, bit allow_special);
+  function longint unsigned pick_address(int unsigned size, bit allow_special, bit store = 1'b0);
     longint unsigned line;
     int unsigned     offset;
 
@@ -44,8 +44,15 @@ class els_program;
       line = private_line(random.below(knobs.lines));
     end
 
+    // Loads and stores on separate lines never meet
+    if (knobs.split_lines) begin
+      line = private_line(random.below(knobs.lines / 2) +
+                          (store ? knobs.lines / 2 : 0));
+    end
+
     // Most accesses fall on two words of the line, so bytes overlap often
-    if (random.chance(700)) offset = random.below(2) * 8;
+    if (knobs.split_lines) offset = random.below(8) * 8;
+    else if (random.chance(700)) offset = random.below(2) * 8;
     else offset = random.below(8) * 8;
     if (allow_special && random.chance(knobs.misaligned_permille) && size > 1) begin
       offset += random.range(1, size - 1);
@@ -146,9 +153,10 @@ class els_program;
       address = pick_address(size, 1'b0);
       return make_atomic(random.chance(500) ? OP_LR : OP_SC, address, size);
     end
-    address = pick_address(size, 1'b1);
-    if (random.below(1000) < knobs.store_permille) return make_store(address, size);
-    return make_load(address, size);
+    if (random.below(1000) < knobs.store_permille) begin
+      return make_store(pick_address(size, 1'b1, 1'b1), size);
+    end
+    return make_load(pick_address(size, 1'b1), size);
   endfunction
 
   // A pair of LR and SC to one address keeps the reservation in use

@@ -171,7 +171,13 @@ class els_hart_reference;
     for (int i = 0; i < int'(op.size); i++) begin
       void'(byte_allowed(op.address + i, byte'(raw >> (8 * i)), 1'b1));
     end
-    if (raw != expected_raw) shared_values_newer++;
+    if (raw != expected_raw && op.kind != OP_AMO) begin
+      shared_values_newer++;
+      if ($test$plusargs("trace_values")) begin
+        $display("%0d hart %0d %s read %016h, memory now %016h", els_cycle, hart, op.describe(),
+                 raw, expected_raw);
+      end
+    end
     return 1'b1;
   endfunction
 

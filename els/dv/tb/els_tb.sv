@@ -49,8 +49,13 @@ module els_tb;
   logic                                             csr_ready              [HARTS];
   csr_response_t                                    csr_response           [HARTS];
 
+  // A build with ELS_MODEL_DUT runs the behavioral unit instead
   for (genvar hart = 0; hart < HARTS; hart++) begin : g_hart
+`ifdef ELS_MODEL_DUT
+    els_model_top u_dut (
+`else
     els_top u_dut (
+`endif
       .clk_i                            (clk_i),
       .rst_ni                           (rst_n[hart]),
       .core_els_dispatch_i              (dispatch[hart]),
@@ -122,6 +127,11 @@ module els_tb;
   int unsigned        first_cycle_issues[HARTS];
   bit                 second_cycle_due[HARTS];
   int unsigned        nonspec_accepted_count;
+  logic [LOAD_PIPES-1:0]  load_allowed_seen[HARTS];
+  logic [STORE_PIPES-1:0] store_allowed_seen[HARTS];
+  commit_limit_t      limit_seen[HARTS];
+  drain_t             drain_waiting[HARTS];
+  nonspec_request_t   nonspec_waiting[HARTS];
   int unsigned        drains_accepted;
 
   // measurement of the current directed case
@@ -212,7 +222,9 @@ module els_tb;
   function automatic void check_in_reset(int unsigned hart);
     if (dispatch_status[hart].free_loads !== '0 || dispatch_status[hart].free_stores !== '0 ||
         dispatch_status[hart].block !== 1'b1 || load_allowed[hart] !== '0 ||
-        store_allowed[hart] !== '0 || csr_ready[hart] !== 1'b0) begin
+        store_allowed[hart] !== '0 || csr_ready[hart] !== 1'b0 || drain[hart].valid !== 1'b0 ||
+        nonspec_request[hart].valid !== 1'b0 || replay[hart].valid !== 1'b0 ||
+        writeback[hart][0].valid !== 1'b0 || load_request[hart][0].valid !== 1'b0) begin
       els_fail($sformatf("hart %0d in reset: free %0d/%0d block %0b allowed %0b/%0b csr ready %0b",
                          hart, dispatch_status[hart].free_loads,
                          dispatch_status[hart].free_stores, dispatch_status[hart].block,
@@ -233,6 +245,7 @@ module els_tb;
         end
         in_reset[hart]      = 1'b1;
         released[hart]      = 1'b0;
+        csr_pending[hart]   = 1'b0;
         reset_release[hart] = 0;
         check_in_reset(hart);
         drive_idle(hart);
@@ -252,6 +265,13 @@ module els_tb;
         reset_release[hart] = 0;
         in_reset[hart] = 1'b0;
         released[hart] = 1'b1;
+
+        // The first cycle after reset takes an issue on every pipe
+        load_allowed_seen[hart]  = '1;
+        store_allowed_seen[hart] = '1;
+        limit_seen[hart]         = '0;
+        drain_waiting[hart]      = '0;
+        nonspec_waiting[hart]    = '0;
         if (dispatch_status[hart].free_loads != LOAD_QUEUE_ENTRIES ||
             dispatch_status[hart].free_stores != STORE_QUEUE_ENTRIES) begin
           els_fail($sformatf("hart %0d: free %0d loads %0d stores after reset", hart,
@@ -304,14 +324,47 @@ module els_tb;
     model.free_loads      = dispatch_status[hart].free_loads;
     model.free_stores     = dispatch_status[hart].free_stores;
     model.dispatch_block  = dispatch_status[hart].block;
-    model.limit_valid     = commit_limit[hart].valid;
-    model.limit           = els_core::decode(commit_limit[hart].rob, ROB_ENTRIES, model.rob_head);
     model.head_performing = head_performing[hart];
-    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) model.load_allowed[pipe] = load_allowed[hart][pipe];
-    for (int pipe = 0; pipe < STORE_PIPES; pipe++) model.store_allowed[pipe] = store_allowed[hart][pipe];
+    model.nonspec_busy    = nonspec_request[hart].valid;
+
+    // Issue allowed and the commit limit act in the cycle after they are seen
+    model.limit_valid = limit_seen[hart].valid;
+    model.limit       = els_core::decode(limit_seen[hart].rob, ROB_ENTRIES, model.rob_head);
+    limit_seen[hart]  = commit_limit[hart];
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
+      model.load_allowed[pipe] = load_allowed_seen[hart][pipe];
+    end
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+      model.store_allowed[pipe] = store_allowed_seen[hart][pipe];
+    end
+    load_allowed_seen[hart]  = load_allowed[hart];
+    store_allowed_seen[hart] = store_allowed[hart];
+    for (int pipe = 0; pipe + 1 < LOAD_PIPES; pipe++) begin
+      if (load_allowed[hart][pipe] !== 1'b1) begin
+        els_fail($sformatf("hart %0d: load pipe %0d not allowed, only the last pipe may drop",
+                           hart, pipe));
+      end
+    end
+    for (int pipe = 0; pipe + 1 < STORE_PIPES; pipe++) begin
+      if (store_allowed[hart][pipe] !== 1'b1) begin
+        els_fail($sformatf("hart %0d: store pipe %0d not allowed, only the last pipe may drop",
+                           hart, pipe));
+      end
+    end
+
+    // requests stay unchanged until accepted
+    if (drain_waiting[hart].valid && drain[hart] !== drain_waiting[hart]) begin
+      els_fail($sformatf("hart %0d: drain request changed before it was accepted", hart));
+    end
+    if (nonspec_waiting[hart].valid && nonspec_request[hart] !== nonspec_waiting[hart]) begin
+      els_fail($sformatf("hart %0d: non-speculative request changed before it was accepted",
+                         hart));
+    end
 
     // queue tails and credits
     if (!dispatch_status[hart].block && model.last_kill_cycle + 1 < els_cycle) begin
+      void'(model.adopt_store_tail(dispatch_status[hart].store_tail));
+      model.released_maybe = 1'b0;
       if (dispatch_status[hart].load_tail != model.load_code(model.load_tail) ||
           dispatch_status[hart].store_tail != model.store_code(model.store_tail)) begin
         els_fail($sformatf("hart %0d: tails %0h/%0h, expected %0h/%0h", hart,
@@ -319,8 +372,10 @@ module els_tb;
                            model.load_code(model.load_tail), model.store_code(model.store_tail)));
       end
     end
+    // A failing SC frees its entry before its writeback shows the failure
     if (dispatch_status[hart].free_loads > LOAD_QUEUE_ENTRIES - (model.load_tail - model.load_head) ||
-        dispatch_status[hart].free_stores > STORE_QUEUE_ENTRIES - (model.store_tail - model.store_head)) begin
+        dispatch_status[hart].free_stores > STORE_QUEUE_ENTRIES - (model.store_tail - model.store_head) +
+                                            (model.sc_at_head() ? 1 : 0)) begin
       els_fail($sformatf("hart %0d: free %0d loads %0d stores, the model holds %0d and %0d", hart,
                          dispatch_status[hart].free_loads, dispatch_status[hart].free_stores,
                          model.load_tail - model.load_head, model.store_tail - model.store_head));
@@ -353,7 +408,7 @@ module els_tb;
     // reservation hold
     if (reservation_hold[hart].valid) begin
       longint unsigned line = longint'(reservation_hold[hart].line) << 6;
-      if (!hold_seen[hart] || memory.side[hart].hold_line != line) begin
+      if (!hold_seen[hart] && memory.side[hart].hold_line != line) begin
         hold_since[hart]              = els_cycle;
         memory.side[hart].hold_start  = els_cycle;
         memory.side[hart].hold_line   = line;
@@ -380,10 +435,13 @@ module els_tb;
       drain_ready[hart]   = 1'b0;
       nonspec_ready[hart] = 1'b0;
       if (in_reset[hart]) continue;
+      drain_waiting[hart]   = drain[hart];
+      nonspec_waiting[hart] = nonspec_request[hart];
       if (drain[hart].valid) begin
         longint unsigned order;
         if (memory.drain(hart, 1'b1, drain[hart].address, drain[hart].data, drain[hart].mask,
                          order)) begin
+          drain_waiting[hart] = '0;
           drain_ready[hart] = 1'b1;
           drains_accepted++;
           core[hart].drained(drain[hart].address, drain[hart].data, drain[hart].mask,
@@ -399,7 +457,15 @@ module els_tb;
         request.size    = size_bytes(nonspec_request[hart].size);
         request.data    = nonspec_request[hart].data;
         if (memory.nonspec_accept(hart, request)) begin
-          nonspec_ready[hart] = 1'b1;
+          nonspec_ready[hart]   = 1'b1;
+          nonspec_waiting[hart] = '0;
+
+          // Each LR read starts a new hold window
+          if (request.kind == NONSPEC_LR_READ) begin
+            hold_since[hart]             = els_cycle + 1;
+            memory.side[hart].hold_start = els_cycle + 1;
+            memory.side[hart].hold_line  = els_line(request.address);
+          end
           nonspec_accepted_count++;
           core[hart].nonspec_accepted(request);
         end

@@ -99,6 +99,7 @@ class els_knobs;
   int unsigned shared_permille       = 250;
   int unsigned fp_permille           = 80;
   int unsigned lines                 = 4;
+  bit          split_lines           = 1'b0;
 
   // core timing
   int unsigned dispatch_stall_permille = 100;
@@ -245,14 +246,14 @@ class els_op;
     return (address & 64'(size - 1)) != 0;
   endfunction
 
+  // A store needs both halves, an AMO or SC both halves and its writeback,
+  // which comes last. An exception on the address half is enough to trap.
   function bit complete();
-    if (other || kind == OP_FENCE) return 1'b1;
-    if (uses_store_pipe() && !(address_done && data_done)) begin
-      // a faulting store completes its address half alone
-      if (!(address_done && exception)) return 1'b0;
-    end
-    if (writes_back() && !written_back && !(exception && address_done)) return 1'b0;
-    return 1'b1;
+    if (other) return !mispredict;
+    if (kind == OP_FENCE) return 1'b1;
+    if (kind == OP_STORE) return address_done && (data_done || exception);
+    if (kind inside {OP_AMO, OP_SC}) return address_done && data_done && written_back;
+    return written_back;
   endfunction
 
   function string describe();

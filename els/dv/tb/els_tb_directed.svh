@@ -45,7 +45,15 @@ function automatic void directed_knobs(string name);
       knobs.fault_permille        = 0;
     end
     "throughput": begin
-      knobs.store_permille = 400;
+      knobs.store_permille      = 400;
+      knobs.fence_permille      = 0;
+      knobs.amo_permille        = 0;
+      knobs.lr_sc_permille      = 0;
+      knobs.io_permille         = 0;
+      knobs.misaligned_permille = 0;
+      knobs.fault_permille      = 0;
+      knobs.lines               = 64;
+      knobs.split_lines         = 1'b1;
     end
     default: ;
   endcase
@@ -55,7 +63,7 @@ function automatic void configure_cores(string name);
   if (!directed_test(name) || name == "queue_wrap") return;
   core[0].random_issue = (name == "throughput");
   core[0].random_kills = 1'b0;
-  core[0].source.scripted = 1'b1;
+  core[0].source.scripted = (name != "throughput");
 endfunction
 
 // ============================================================================
@@ -218,27 +226,35 @@ endtask
 
 // Wait table: a violation trains the load's PC hash, and the same hash then
 // parks behind an older store whose address is unknown.
+task automatic train_wait(longint unsigned address, int unsigned pc_hash);
+  els_op           load;
+  longint unsigned store_position;
+  longint unsigned load_position;
+  int unsigned     replays_before = core[0].replays;
+  store_position = add(new_store(address, 8));
+  load           = new_load(address, 8);
+  load.pc_hash   = pc_hash;
+  load_position  = add(load);
+  wait_dispatched(load_position);
+  issue_data(store_position, 0);
+  issue_load(load_position, 0);
+  tick(4);
+  issue_store(store_position, 0);
+  tick(8);
+  require(core[0].replays > replays_before,
+          $sformatf("hash %0d: no store-load replay to train the table", pc_hash));
+  finish_case();
+endtask
+
 task automatic test_park_wait();
   for (int round = 0; round < 4; round++) begin
     longint unsigned address = private_address(round, 0);
     els_op           load;
     longint unsigned store_position;
     longint unsigned load_position;
-    int unsigned     replays_before = core[0].replays;
+    int unsigned     replays_before;
 
-    store_position = add(new_store(address, 8));
-    load           = new_load(address, 8);
-    load.pc_hash   = 100 + round;
-    load_position  = add(load);
-    wait_dispatched(load_position);
-    issue_data(store_position, 0);
-    issue_load(load_position, 0);
-    tick(4);
-    issue_store(store_position, 0);
-    tick(8);
-    require(core[0].replays > replays_before,
-            $sformatf("round %0d: no store-load replay to train the table", round));
-    finish_case();
+    train_wait(address, 100 + round);
 
     // trained: the load must wait for the older store's address
     store_position = add(new_store(address, 8));
@@ -309,10 +325,10 @@ endtask
 // Store halves: data before, in and after the S4 cycle, all pipes at once
 // ============================================================================
 task automatic test_store_halves();
-  for (int offset = -3; offset <= 3; offset++) begin
+  for (int offset = -2; offset <= 4; offset++) begin
     longint unsigned positions[STORE_PIPES];
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
-      positions[pipe] = add(new_store(private_address(pipe, 8 * (offset + 3)), 8));
+      positions[pipe] = add(new_store(private_address(pipe, 8 * (offset + 2)), 8));
     end
     wait_dispatched(positions[STORE_PIPES-1]);
     if (offset < 0) begin
@@ -338,6 +354,7 @@ task automatic test_store_tlb_miss();
     longint unsigned load_positions[$];
     longint unsigned address = private_address(round + 4, 0);
     els_op           load;
+    train_wait(address + 8, 200 + round);
     store_position = add(new_store(address, 8));
     for (int i = 0; i < 4; i++) begin
       load         = new_load(address + 8 * (i % 2), 8);
@@ -350,7 +367,7 @@ task automatic test_store_tlb_miss();
     knobs.tlb_miss_permille = 1000;
     issue_store(store_position, 0);
     issue_data(store_position, 0);
-    tick();
+    tick(2);
     knobs.tlb_miss_permille = 0;
     for (int i = 0; i < LOAD_PIPES && i < 4; i++) issue_load(load_positions[i], i);
     tick();
@@ -373,20 +390,21 @@ task automatic test_kill_stages();
       load_position  = add(new_load(private_address(3, 8), 8));
       store_position = add(new_store(private_address(3, 16), 8));
       wait_dispatched(store_position);
+      core[0].commit_hold = 1'b1;
       issue_load(anchor, 0);
       tick(4);
       issue_load(load_position, LOAD_PIPES - 1);
       issue_store(store_position, STORE_PIPES - 1);
       issue_data(store_position, 0);
-      tick(stage + 1);
+      tick(stage);
       anchor_op = instance_of(anchor);
       // mode 0 kills after the anchor, mode 1 kills the load itself, mode 2 flushes
       core[0].forced_kill      = 1'b1;
       core[0].forced_inclusive = (mode == 1);
       core[0].forced_flush     = (mode == 2);
       core[0].forced_kill_rob  = (mode == 1) ? instance_of(load_position).rob : anchor_op.rob;
-      if (mode == 2) core[0].commit_hold = 1'b0;
       tick();
+      core[0].commit_hold = 1'b0;
       finish_case();
     end
   end
