@@ -124,6 +124,8 @@ class els_core;
   int unsigned       full_load_queue_cycles;
   int unsigned       full_store_queue_cycles;
   int unsigned       latency_count[int unsigned];
+  int unsigned       address_latency[int unsigned];
+  replay_cause_e     last_replay_cause;
   int unsigned       first_cycle_groups;
   bit                trace;
 
@@ -168,6 +170,7 @@ class els_core;
     branch            = null;
     forced_kill       = 1'b0;
     interrupt_request = 1'b0;
+    last_kill_cycle   = 0;
     foreach (forced_load[i]) forced_load[i] = null;
     foreach (forced_store[i]) forced_store[i] = null;
     foreach (forced_data[i]) forced_data[i] = null;
@@ -330,6 +333,11 @@ class els_core;
                          op.describe()));
     end
     op.address_done = 1'b1;
+    begin
+      int unsigned latency = int'(els_cycle - op.address_cycle);
+      if (address_latency.exists(latency)) address_latency[latency]++;
+      else address_latency[latency] = 1;
+    end
     if (trace) $display("%0d hart %0d address completion %s", els_cycle, hart, op.describe());
     check_exception(op, exception, address, "address completion");
   endfunction
@@ -346,6 +354,10 @@ class els_core;
       els_fail($sformatf("hart %0d: data completion %s for %s", hart,
                          op.data_done ? "repeated" : "before its data", op.describe()));
       return;
+    end
+    if (els_cycle != op.data_cycle + 1) begin
+      els_fail($sformatf("hart %0d: data completion %0d cycles after the data write of %s", hart,
+                         els_cycle - op.data_cycle, op.describe()));
     end
     op.data_done = 1'b1;
   endfunction
@@ -368,6 +380,7 @@ class els_core;
       replay_outstanding = op.rob;
     end
     replays++;
+    last_replay_cause = cause;
     if (cause == CAUSE_STORE_LOAD) replays_store_load++;
     else replays_ordering++;
     op.replay_raised = 1'b1;
@@ -463,6 +476,21 @@ class els_core;
     els_op head = head_op();
     if (head_performing || nonspec_busy) return 1'b1;
     return head != null && head.nonspec_requests != 0;
+  endfunction
+
+  // Head performing rises the cycle after the first acceptance
+  function void check_head_performing();
+    els_op head = head_op();
+    bit    expected = head != null && head.nonspec_requests != 0 && els_cycle > head.accept_cycle;
+    if (expected && !head_performing) begin
+      els_fail($sformatf("hart %0d: head performing low with %s irrevocable since cycle %0d",
+                         hart, head.describe(), head.accept_cycle));
+    end
+    if (head_performing && (head == null || head.nonspec_requests == 0) &&
+        els_cycle > last_commit_cycle + 1) begin
+      els_fail($sformatf("hart %0d: head performing high with no accepted access at the head",
+                         hart));
+    end
   endfunction
 
   function bit pick_kill();
@@ -628,6 +656,7 @@ class els_core;
       OP_SC:   expected = NONSPEC_CONDITIONAL_WRITE;
       default: expected = NONSPEC_IO_READ;
     endcase
+    if (op.nonspec_requests == 0) op.accept_cycle = els_cycle;
     op.nonspec_requests++;
     if (request.kind != expected || request.address != op.address ||
         request.size != op.size || (op.kind == OP_LOAD && !els_is_io(op.address))) begin
@@ -920,5 +949,10 @@ class els_core;
              full_store_queue_cycles, reference.loads_checked, reference.shared_values_newer,
              reference.stores_drained);
     $display("hart %0d: issue to writeback latency%s", hart, latencies);
+    latencies = "";
+    foreach (address_latency[latency]) begin
+      latencies = {latencies, $sformatf(" %0d:%0d", latency, address_latency[latency])};
+    end
+    $display("hart %0d: store address to completion latency%s", hart, latencies);
   endfunction
 endclass

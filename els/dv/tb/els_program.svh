@@ -145,12 +145,14 @@ class els_program;
       size    = random.chance(500) ? 4 : 8;
       address = pick_address(size, 1'b0);
       if (random.chance(knobs.misaligned_permille * 10)) address += 4'(random.range(1, 3));
+      if (random.chance(knobs.io_atomic_permille * 10)) address = IO_BASE + hart * 256 + 128;
       return make_atomic(OP_AMO, address, size);
     end
     bound += knobs.lr_sc_permille;
     if (roll < bound) begin
       size    = random.chance(500) ? 4 : 8;
       address = pick_address(size, 1'b0);
+      if (random.chance(knobs.io_atomic_permille * 10)) address = IO_BASE + hart * 256 + 136;
       return make_atomic(random.chance(500) ? OP_LR : OP_SC, address, size);
     end
     if (random.below(1000) < knobs.store_permille) begin

@@ -115,6 +115,7 @@ module els_tb;
   bit                 in_reset[HARTS];
   bit                 released[HARTS];
   longint unsigned    reset_release[HARTS];
+  longint unsigned    reset_release_cycle[HARTS];
   int unsigned        active_harts;
 
   // per-hart monitors
@@ -246,6 +247,7 @@ module els_tb;
         in_reset[hart]      = 1'b1;
         released[hart]      = 1'b0;
         csr_pending[hart]   = 1'b0;
+        csr_reset(hart);
         reset_release[hart] = 0;
         check_in_reset(hart);
         drive_idle(hart);
@@ -263,8 +265,9 @@ module els_tb;
           continue;
         end
         reset_release[hart] = 0;
-        in_reset[hart] = 1'b0;
-        released[hart] = 1'b1;
+        in_reset[hart]            = 1'b0;
+        released[hart]            = 1'b1;
+        reset_release_cycle[hart] = els_cycle;
 
         // The first cycle after reset takes an issue on every pipe
         load_allowed_seen[hart]  = '1;
@@ -326,6 +329,17 @@ module els_tb;
     model.dispatch_block  = dispatch_status[hart].block;
     model.head_performing = head_performing[hart];
     model.nonspec_busy    = nonspec_request[hart].valid;
+    model.check_head_performing();
+
+    // block is high exactly in the two cycles after a kill
+    if (model.last_kill_cycle != 0 && els_cycle <= model.last_kill_cycle + 3 &&
+        model.last_kill_cycle >= reset_release_cycle[hart]) begin
+      bit expected = els_cycle <= model.last_kill_cycle + 2;
+      if (dispatch_status[hart].block !== expected) begin
+        els_fail($sformatf("hart %0d: block %0b %0d cycles after a kill", hart,
+                           dispatch_status[hart].block, els_cycle - model.last_kill_cycle));
+      end
+    end
 
     // Issue allowed and the commit limit act in the cycle after they are seen
     model.limit_valid = limit_seen[hart].valid;
@@ -593,13 +607,50 @@ module els_tb;
   // ==========================================================================
   // Register port
   // ==========================================================================
-  // A read of the first register in the first cycle after reset, and random
-  // reads of the map later; the answer must come in the next cycle.
+  // A read of CONTROL in the first cycle after reset, writes a test asks for,
+  // and random reads of the map. A read answers in the next cycle; CONTROL
+  // holds what was written and every counter only grows between writes.
+  localparam logic [63:0] CONTROL_RESET  = 64'h1003;
+  localparam logic [63:0] CONTROL_FIELDS = 64'h1F03;
+  localparam int unsigned COUNTERS       = 12;
+
+  logic [63:0]     control_value[HARTS];
+  longint unsigned counter_seen[HARTS][COUNTERS];
+  logic [11:0]     csr_read_address[HARTS];
+  logic [11:0]     csr_write_address[HARTS][$];
+  logic [63:0]     csr_write_data[HARTS][$];
+
+  function automatic void csr_reset(int unsigned hart);
+    control_value[hart] = CONTROL_RESET;
+    foreach (counter_seen[hart][i]) counter_seen[hart][i] = 0;
+  endfunction
+
+  function automatic void csr_check(int unsigned hart, logic [63:0] data);
+    int unsigned address = csr_read_address[hart];
+    if (address == 0) begin
+      if ((data & CONTROL_FIELDS) !== control_value[hart]) begin
+        els_fail($sformatf("hart %0d: CONTROL reads %0h, expected %0h", hart, data,
+                           control_value[hart]));
+      end
+    end else if (address >= 'h100 && address < 'h100 + 8 * COUNTERS) begin
+      int unsigned counter = (address - 'h100) / 8;
+      if (data < counter_seen[hart][counter]) begin
+        els_fail($sformatf("hart %0d: counter %0h fell from %0d to %0d", hart, address,
+                           counter_seen[hart][counter], data));
+      end
+      counter_seen[hart][counter] = data;
+    end else if (data !== '0) begin
+      els_fail($sformatf("hart %0d: unmapped register %0h reads %0h", hart, address, data));
+    end
+  endfunction
+
   function automatic void csr_step(int unsigned hart);
     csr_request_t request = '0;
     if (csr_pending[hart]) begin
       if (csr_response[hart].valid !== 1'b1) begin
         els_fail($sformatf("hart %0d: no register response in the cycle after the request", hart));
+      end else begin
+        csr_check(hart, csr_response[hart].data);
       end
       csr_pending[hart] = 1'b0;
     end else if (csr_response[hart].valid === 1'b1) begin
@@ -612,13 +663,28 @@ module els_tb;
       request.valid   = 1'b1;
       request.address = '0;
       csr_due[hart]   = 1'b0;
+    end else if (csr_write_address[hart].size() != 0) begin
+      request.valid      = 1'b1;
+      request.write      = 1'b1;
+      request.address    = csr_write_address[hart][0];
+      request.write_data = csr_write_data[hart][0];
     end else if (random.chance(knobs.csr_permille)) begin
       request.valid   = 1'b1;
-      request.address = CSR_ADDRESS_W'(8 * random.below(24));
+      request.address = CSR_ADDRESS_W'(8 * random.below(24)) | (random.chance(500) ? 12'h100 : 12'h0);
     end
     if (request.valid && csr_ready[hart] === 1'b1) begin
-      csr_pending[hart] = 1'b1;
-      csr_reads[hart]++;
+      if (request.write) begin
+        void'(csr_write_address[hart].pop_front());
+        void'(csr_write_data[hart].pop_front());
+        if (request.address == 0) control_value[hart] = request.write_data & CONTROL_FIELDS;
+        if (request.address >= 'h100 && request.address < 'h100 + 8 * COUNTERS) begin
+          counter_seen[hart][(request.address - 'h100) / 8] = request.write_data;
+        end
+      end else begin
+        csr_pending[hart]      = 1'b1;
+        csr_read_address[hart] = request.address;
+        csr_reads[hart]++;
+      end
     end
     csr_request[hart] = request;
   endfunction
@@ -720,6 +786,7 @@ module els_tb;
     case (name)
       "random": begin
         knobs.other_write_permille = 20;
+        knobs.csr_permille         = 10;
       end
       "random_reset": begin
         knobs.first_cycle_access   = 1'b1;

@@ -94,6 +94,7 @@ class els_knobs;
   int unsigned amo_permille          = 12;
   int unsigned lr_sc_permille        = 8;
   int unsigned io_permille           = 8;
+  int unsigned io_atomic_permille    = 2;
   int unsigned misaligned_permille   = 4;
   int unsigned fault_permille        = 3;
   int unsigned shared_permille       = 250;
@@ -199,6 +200,7 @@ class els_op;
   bit              write_seen;
   bit              write_success;
   int unsigned     nonspec_requests;
+  longint unsigned accept_cycle;
 
   function els_op copy();
     els_op result = new();

@@ -9,7 +9,7 @@ function automatic bit directed_test(string name);
     "park_miss", "park_tlb", "park_retry", "park_partial", "park_data", "park_wait",
     "park_sequencer", "wake_same_cycle", "store_halves", "store_tlb_miss", "kill_stages",
     "queue_wrap", "violation_pipes", "forward_sizes", "measure_latency", "throughput",
-    "fence_io", "atomics": return 1'b1;
+    "fence_io", "atomics", "control_fields": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -643,6 +643,64 @@ task automatic test_atomics();
 endtask
 
 // ============================================================================
+// CONTROL fields: no speculation past unknown store addresses, no forwarding
+// ============================================================================
+task automatic write_control(logic [63:0] value);
+  csr_write_address[0].push_back('0);
+  csr_write_data[0].push_back(value);
+  tick(3);
+endtask
+
+task automatic test_control_fields();
+  // speculation off: the loads wait for the older store address
+  write_control(64'h1002);
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned store_position;
+    longint unsigned load_position;
+    int unsigned     replays_before = core[0].replays;
+    store_position = add(new_store(private_address(round, 0), 8));
+    load_position  = add(new_load(private_address(round, 8 * round[0]), 8));
+    wait_dispatched(load_position);
+    issue_data(store_position, 0);
+    issue_load(load_position, 0);
+    tick(12);
+    require(!instance_of(load_position).written_back,
+            $sformatf("round %0d: load wrote back past an unknown store address", round));
+    issue_store(store_position, 0);
+    wait_written_back(load_position);
+    require(core[0].replays == replays_before,
+            $sformatf("round %0d: replay with speculation off", round));
+    finish_case();
+  end
+
+  // forwarding off: the load waits until the store drains
+  write_control(64'h1001);
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned store_position;
+    longint unsigned load_position;
+    int unsigned     drained_before;
+    store_position = add(new_store(private_address(round, 16), 8));
+    load_position  = add(new_load(private_address(round, 16), 1 << round));
+    wait_dispatched(load_position);
+    core[0].commit_hold = 1'b1;
+    issue_store(store_position, 0);
+    issue_data(store_position, 0);
+    tick(4);
+    drained_before = core[0].reference.stores_drained;
+    issue_load(load_position, 0);
+    tick(12);
+    require(!instance_of(load_position).written_back,
+            $sformatf("round %0d: load forwarded with forwarding off", round));
+    core[0].commit_hold = 1'b0;
+    wait_written_back(load_position);
+    require(core[0].reference.stores_drained > drained_before,
+            $sformatf("round %0d: load wrote back before its store drained", round));
+    finish_case();
+  end
+  write_control(64'h1003);
+endtask
+
+// ============================================================================
 // Dispatch of the directed tests
 // ============================================================================
 task automatic run_directed(string name);
@@ -662,6 +720,7 @@ task automatic run_directed(string name);
     "throughput":      fork test_throughput(); join
     "fence_io":        fork test_fence_io(); join
     "atomics":         fork test_atomics(); join
+    "control_fields":  fork test_control_fields(); join
     default: ;
   endcase
 endtask
