@@ -107,6 +107,8 @@ module els_load_queue_park
   park_e                  written_park   [LOAD_QUEUE_ENTRIES];
   handle_t                written_handle [LOAD_QUEUE_ENTRIES];
   logic                   written_woken  [LOAD_QUEUE_ENTRIES];
+  lq_mask_t               written_wake;
+  lq_mask_t               parked_wake;
   lq_mask_t               replay_pick_q;
   lq_mask_t               replay_pick;
   logic                   replay_reserve;
@@ -126,6 +128,11 @@ module els_load_queue_park
           written_woken[entry] |= load_pipe_load_queue_write_l3[pipe].woken;
         end
       end
+      written_wake[entry] = written_woken[entry] ||
+        wake_match(written_park[entry], written_handle[entry], memory_wake) ||
+        wake_match(written_park[entry], written_handle[entry], wake_l2_q);
+      parked_wake[entry] = wake_match(park_q[entry], access_q[entry].handle, memory_wake) ||
+        ((park_q[entry] == PARK_RETRY) && (retry_q[entry] == RETRY_W'(RETRY_CYCLES - 1)));
     end
   end
 
@@ -146,18 +153,11 @@ module els_load_queue_park
           woken_q[entry] <= 1'b0;
           retry_q[entry] <= '0;
         end else if (entry_written[entry]) begin
-          park_q[entry] <= written_park[entry];
-          woken_q[entry] <= written_woken[entry] || wake_match(
-            written_park[entry], written_handle[entry], memory_wake
-          ) || wake_match(
-            written_park[entry], written_handle[entry], wake_l2_q
-          );
+          park_q[entry]  <= written_park[entry];
+          woken_q[entry] <= written_wake[entry];
           retry_q[entry] <= '0;
         end else if (!woken_q[entry]) begin
-          if (wake_match(
-              park_q[entry], access_q[entry].handle, memory_wake
-            ) || ((park_q[entry] == PARK_RETRY) &&
-                  (retry_q[entry] == RETRY_W'(RETRY_CYCLES - 1)))) begin
+          if (parked_wake[entry]) begin
             woken_q[entry] <= 1'b1;
           end
           if (park_q[entry] == PARK_RETRY) begin
