@@ -412,8 +412,15 @@ class els_core;
     end
     foreach (rob[i]) begin
       els_op op = rob[i];
-      if (op.rob < first) begin
+
+      // An operation whose first access was accepted stays, and the program
+      // goes on after it
+      if (op.rob < first || (op == head && op.nonspec_requests != 0)) begin
         kept.push_back(op);
+        if (op.rob >= first && !restart_known) begin
+          restart       = op.position + 1;
+          restart_known = 1'b1;
+        end
         continue;
       end
       op.squashed = 1'b1;
@@ -436,6 +443,7 @@ class els_core;
       end
     end
     rob        = kept;
+    if (head != null && head.nonspec_requests != 0 && first <= head.rob) first = head.rob + 1;
     if (first < rob_tail) rob_tail = first;
     load_tail  = new_load_tail;
     store_tail = new_store_tail;
@@ -592,6 +600,7 @@ class els_core;
     if (trace) $display("%0d hart %0d commit %s value %016h", els_cycle, hart, op.describe(),
                         op.value);
     commits++;
+    op.commit_cycle = els_cycle;
     if (op.takes_load_entry()) begin
       commit_loads++;
       load_head++;

@@ -370,7 +370,9 @@ module els_tb;
     if (drain_waiting[hart].valid && drain[hart] !== drain_waiting[hart]) begin
       els_fail($sformatf("hart %0d: drain request changed before it was accepted", hart));
     end
-    if (nonspec_waiting[hart].valid && nonspec_request[hart] !== nonspec_waiting[hart]) begin
+    // a kill or flush may withdraw the request of an operation it cancels
+    if (nonspec_waiting[hart].valid && nonspec_request[hart] !== nonspec_waiting[hart] &&
+        model.last_kill_cycle + 1 != els_cycle) begin
       els_fail($sformatf("hart %0d: non-speculative request changed before it was accepted",
                          hart));
     end
@@ -764,11 +766,13 @@ module els_tb;
     return (offset >= HALF_PERIOD) ? offset + 1 : offset;
   endfunction
 
+  // Each reset takes the next hart in turn, alone
   task automatic reset_storm(int unsigned gap_min, int unsigned gap_max);
+    int unsigned count = 0;
     forever begin
       int unsigned hart;
       repeat (reset_random.range(gap_min, gap_max)) @(posedge clk_i);
-      hart = reset_random.below(active_harts);
+      hart = count++ % active_harts;
       repeat (reset_offset()) #1;
       rst_n[hart] = 1'b0;
       @(negedge clk_i);

@@ -201,6 +201,7 @@ class els_op;
   bit              write_success;
   int unsigned     nonspec_requests;
   longint unsigned accept_cycle;
+  longint unsigned commit_cycle;
 
   function els_op copy();
     els_op result = new();

@@ -9,7 +9,7 @@ function automatic bit directed_test(string name);
     "park_miss", "park_tlb", "park_retry", "park_partial", "park_data", "park_wait",
     "park_sequencer", "wake_same_cycle", "store_halves", "store_tlb_miss", "kill_stages",
     "queue_wrap", "violation_pipes", "forward_sizes", "measure_latency", "throughput",
-    "fence_io", "atomics", "control_fields": return 1'b1;
+    "fence_io", "atomics", "control_fields", "flush_atomic": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -43,6 +43,10 @@ function automatic void directed_knobs(string name);
       knobs.io_permille           = 0;
       knobs.misaligned_permille   = 0;
       knobs.fault_permille        = 0;
+    end
+    "flush_atomic": begin
+      knobs.nonspec_ready_permille = 500;
+      knobs.nonspec_latency_max    = 6;
     end
     "throughput": begin
       knobs.store_permille      = 400;
@@ -593,7 +597,11 @@ task automatic test_throughput();
       cycles_with_work++;
       if (dispatch[0].slot[WIDTH-1].valid !== 1'b1) short_groups++;
     end
-    if (core[0].drain_pending.size() >= 2 && drain[0].valid !== 1'b1) drain_bubbles++;
+    // a committed store waits a few cycles for the drain port, then drains back to back
+    if (core[0].drain_pending.size() != 0 && drain[0].valid !== 1'b1 &&
+        core[0].drain_pending[0].commit_cycle + 3 < els_cycle) begin
+      drain_bubbles++;
+    end
   end
   foreach (core[0].latency_count[latency]) begin
     if (latency != 3) latency_other += core[0].latency_count[latency];
@@ -701,6 +709,53 @@ task automatic test_control_fields();
 endtask
 
 // ============================================================================
+// Flush in each cycle of an AMO, LR, SC and I/O load at the head
+// ============================================================================
+// A flush before the first acceptance cancels the operation, which runs
+// again; one in the cycle of the acceptance leaves it to finish. The flush
+// never comes while head performing is high.
+task automatic test_flush_atomic();
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int delay = 0; delay < 14; delay++) begin
+      longint unsigned address = private_address(kind, 8);
+      longint unsigned position;
+      els_op           op;
+      int unsigned     waited = 0;
+      case (kind)
+        0: op = core[0].source.make_atomic(OP_AMO, address, 8);
+        1: op = core[0].source.make_atomic(OP_LR, address, 8);
+        2: begin
+          void'(add(core[0].source.make_atomic(OP_LR, address, 8)));
+          op = core[0].source.make_atomic(OP_SC, address, 8);
+        end
+        default: op = new_load(IO_BASE + 8 * delay, 8);
+      endcase
+      if (kind == 0) op.amo = AMO_ADD;
+      position = add(op);
+      void'(add(new_load(address, 8)));
+      wait_dispatched(position + 1);
+      core[0].random_issue = 1'b1;
+
+      // wait until the operation is the head, then flush after the delay
+      while (core[0].head_op() != instance_of(position) && waited < CASE_TIMEOUT) begin
+        tick();
+        waited++;
+      end
+      tick(delay);
+      if (!core[0].head_performing && instance_of(position) != null &&
+          instance_of(position).nonspec_requests == 0) begin
+        core[0].forced_kill  = 1'b1;
+        core[0].forced_flush = 1'b1;
+        tick();
+        core[0].forced_flush = 1'b0;
+      end
+      finish_case();
+    end
+  end
+  require(core[0].flushes >= 10, $sformatf("only %0d flushes", core[0].flushes));
+endtask
+
+// ============================================================================
 // Dispatch of the directed tests
 // ============================================================================
 task automatic run_directed(string name);
@@ -721,6 +776,7 @@ task automatic run_directed(string name);
     "fence_io":        fork test_fence_io(); join
     "atomics":         fork test_atomics(); join
     "control_fields":  fork test_control_fields(); join
+    "flush_atomic":    fork test_flush_atomic(); join
     default: ;
   endcase
 endtask
