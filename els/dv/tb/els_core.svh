@@ -44,6 +44,7 @@ class els_core;
   longint unsigned   resume_position;
 
   els_replay_answer  replay_answers[$];
+  els_op             last_instance[longint unsigned];
   els_op             drain_pending[$];
 
   // ==========================================================================
@@ -366,8 +367,8 @@ class els_core;
     els_op            op = find(rob_value);
     els_replay_answer answer;
     if (op == null || op.kind != OP_LOAD) begin
-      els_fail($sformatf("hart %0d: replay %s for ROB %0h, no plain load in flight there",
-                         hart, cause.name(), rob_value));
+      els_fail($sformatf("hart %0d: replay %s for ROB %0h, which holds %s", hart, cause.name(),
+                         rob_value, op == null ? "no operation in flight" : op.describe()));
       return;
     end
     if (replay_outstanding != 0 && by_rob.exists(replay_outstanding) &&
@@ -581,8 +582,9 @@ class els_core;
         if (!op.complete() || op.exception) break;
         if (!older_than_limit(op)) break;
         if (op.replay_raised) begin
-          els_fail($sformatf("hart %0d: commit limit %0h lets replayed %s commit", hart,
-                             rob_code(limit), op.describe()));
+          els_fail($sformatf("hart %0d: commit limit %s lets replayed %s commit", hart,
+                             limit_valid ? $sformatf("%0h", rob_code(limit)) : "invalid",
+                             op.describe()));
           break;
         end
         if (op.writes_back() && !op.written_back) break;
@@ -727,6 +729,7 @@ class els_core;
   endfunction
 
   function void add_rob(els_op op);
+    if (source.scripted && !op.other && !op.wrong_path) last_instance[op.position] = op;
     op.rob             = rob_tail++;
     op.dispatch_cycle  = els_cycle;
     rob.push_back(op);

@@ -129,7 +129,7 @@ class els_hart_reference;
       lower = own[address].order;
     end
     if (observed.exists(address) && observed[address] > lower) lower = observed[address];
-    foreach (memory.history[address][i]) begin
+    for (int i = 0; i < memory.history[address].size(); i++) begin
       els_write_record record = memory.history[address][i];
       if (record.order >= lower && record.value == value) begin
         if (commit) observed[address] = record.order;

@@ -130,7 +130,6 @@ module els_tb;
   int unsigned        nonspec_accepted_count;
   logic [LOAD_PIPES-1:0]  load_allowed_seen[HARTS];
   logic [STORE_PIPES-1:0] store_allowed_seen[HARTS];
-  commit_limit_t      limit_seen[HARTS];
   drain_t             drain_waiting[HARTS];
   nonspec_request_t   nonspec_waiting[HARTS];
   int unsigned        drains_accepted;
@@ -139,6 +138,16 @@ module els_tb;
   bit                 measure_replay;
   longint unsigned    replay_seen_cycle;
   longint unsigned    replay_seen_rob;
+
+  localparam logic [63:0] CONTROL_RESET  = 64'h1003;
+  localparam logic [63:0] CONTROL_FIELDS = 64'h1F03;
+  localparam int unsigned COUNTERS       = 12;
+
+  logic [63:0]     control_value[HARTS];
+  longint unsigned counter_seen[HARTS][COUNTERS];
+  logic [11:0]     csr_read_address[HARTS];
+  logic [11:0]     csr_write_address[HARTS][$];
+  logic [63:0]     csr_write_data[HARTS][$];
 
   `include "els_tb_directed.svh"
 
@@ -272,7 +281,6 @@ module els_tb;
         // The first cycle after reset takes an issue on every pipe
         load_allowed_seen[hart]  = '1;
         store_allowed_seen[hart] = '1;
-        limit_seen[hart]         = '0;
         drain_waiting[hart]      = '0;
         nonspec_waiting[hart]    = '0;
         if (dispatch_status[hart].free_loads != LOAD_QUEUE_ENTRIES ||
@@ -341,10 +349,10 @@ module els_tb;
       end
     end
 
-    // Issue allowed and the commit limit act in the cycle after they are seen
-    model.limit_valid = limit_seen[hart].valid;
-    model.limit       = els_core::decode(limit_seen[hart].rob, ROB_ENTRIES, model.rob_head);
-    limit_seen[hart]  = commit_limit[hart];
+    // The commit limit holds back commits in the cycle it is seen, the cycle
+    // after the state that set it. Issue allowed acts in the cycle after.
+    model.limit_valid = commit_limit[hart].valid;
+    model.limit       = els_core::decode(commit_limit[hart].rob, ROB_ENTRIES, model.rob_head);
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       model.load_allowed[pipe] = load_allowed_seen[hart][pipe];
     end
@@ -612,19 +620,9 @@ module els_tb;
   // A read of CONTROL in the first cycle after reset, writes a test asks for,
   // and random reads of the map. A read answers in the next cycle; CONTROL
   // holds what was written and every counter only grows between writes.
-  localparam logic [63:0] CONTROL_RESET  = 64'h1003;
-  localparam logic [63:0] CONTROL_FIELDS = 64'h1F03;
-  localparam int unsigned COUNTERS       = 12;
-
-  logic [63:0]     control_value[HARTS];
-  longint unsigned counter_seen[HARTS][COUNTERS];
-  logic [11:0]     csr_read_address[HARTS];
-  logic [11:0]     csr_write_address[HARTS][$];
-  logic [63:0]     csr_write_data[HARTS][$];
-
   function automatic void csr_reset(int unsigned hart);
     control_value[hart] = CONTROL_RESET;
-    foreach (counter_seen[hart][i]) counter_seen[hart][i] = 0;
+    for (int i = 0; i < COUNTERS; i++) counter_seen[hart][i] = 0;
   endfunction
 
   function automatic void csr_check(int unsigned hart, logic [63:0] data);

@@ -100,12 +100,11 @@ function automatic longint unsigned add(els_op op);
   return core[0].source.generated + core[0].source.script.size() - 1;
 endfunction
 
+// The latest dispatch of a position, committed or in flight, never squashed
 function automatic els_op instance_of(longint unsigned position);
-  foreach (core[0].rob[i]) begin
-    els_op op = core[0].rob[i];
-    if (!op.other && !op.wrong_path && op.position == position) return op;
-  end
-  return null;
+  if (!core[0].last_instance.exists(position)) return null;
+  if (core[0].last_instance[position].squashed) return null;
+  return core[0].last_instance[position];
 endfunction
 
 task automatic tick(int unsigned cycles = 1);
