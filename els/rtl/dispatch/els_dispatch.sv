@@ -151,10 +151,10 @@ module els_dispatch
     load_tail_d  = load_tail_q;
     store_tail_d = store_tail_q;
     for (int step = 1; step <= WIDTH; step++) begin
-      if (load_count_a == SLOT_COUNT_W'(step)) begin
+      if (accept_a && load_count_a == SLOT_COUNT_W'(step)) begin
         load_tail_d = load_tail_step[step];
       end
-      if (store_count_a == SLOT_COUNT_W'(step)) begin
+      if (accept_a && store_count_a == SLOT_COUNT_W'(step)) begin
         store_tail_d = store_tail_step[step];
       end
     end
