@@ -139,10 +139,17 @@ module els_load_queue_checker
   a_commit_performed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_commit & ~performed_q) == '0);
 
-  // A load that a check in flight may replay never commits
+  // A load that a check in flight may replay never commits. In c+1 of a
+  // line loss that is a matching load behind an ordering predecessor.
+  lq_mask_t loss_unbound;
+
+  assign loss_unbound = load_queue_order_loss_c1.performed_match & lq_any_older(
+    load_queue_order_loss_c1.predecessor, load_queue_head_q.index
+  );
+
   a_commit_unchecked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (entry_commit & (order_load_queue_hold_q | load_queue_order_loss_c1.performed_match)) == '0);
+    (entry_commit & (order_load_queue_hold_q | loss_unbound)) == '0);
 
   for (genvar port = 0; port < STORE_PIPES; port++) begin : g_violation
     a_commit_unviolated :
@@ -154,9 +161,10 @@ module els_load_queue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_irrevocable_q.valid |-> !entry_squash[atomic_irrevocable_q.load.index]);
 
+  // The oldest squashed entry is registered one cycle after the kill
   a_restore_after_squash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (entry_squash != '0) |=> load_queue_restore_q.valid);
+    (entry_squash != '0) |-> ##2 load_queue_restore_q.valid);
 
   // ==========================================================================
   // Performing and parking

@@ -234,6 +234,7 @@ module els_load_queue
     .address_valid_q                (address_valid_q),
     .static_q                       (static_q),
     .access_q                       (access_q),
+    .entry_commit                   (entry_commit),
     .entry_squash                   (entry_squash),
     .load_pipe_load_queue_write_l3  (load_pipe_load_queue_write_l3),
     .entry_write_l3                 (entry_write_l3),

@@ -16,6 +16,7 @@ module els_load_queue_search
   input lq_mask_t                            address_valid_q,
   input lq_static_t [LOAD_QUEUE_ENTRIES-1:0] static_q,
   input lq_access_t [LOAD_QUEUE_ENTRIES-1:0] access_q,
+  input lq_mask_t                            entry_commit,
   input lq_mask_t                            entry_squash,
 
   // Loads performing in L3
@@ -108,7 +109,7 @@ module els_load_queue_search
           end
         end
       end
-      violation_s3[port] &= ~entry_squash;
+      violation_s3[port] &= ~entry_squash & ~entry_commit;
     end
   end
 
@@ -124,7 +125,9 @@ module els_load_queue_search
   // Line-loss compare in cycle c
   // ==========================================================================
   // A load that performs in L3 in cycle c read the cache in c-1, before the
-  // loss, so it counts as performed here.
+  // loss, so it counts as performed here. Entries that commit or are
+  // squashed in c leave the snapshot, because the pick of c+1 places the
+  // rest against the head of c+1.
   lq_mask_t line_match;
   lq_mask_t loss_performed_match;
   lq_mask_t loss_predecessor;
@@ -148,7 +151,7 @@ module els_load_queue_search
   always_comb begin
     unperformed = valid_q & ~performed_q & ~l3_performed;
     loss_performed_match = valid_q & is_load & (performed_q | l3_performed) & line_match &
-                           ~entry_squash;
+                           ~entry_squash & ~entry_commit;
     loss_predecessor     = unperformed & ~entry_squash &
                            (is_barrier_entry | (is_load & (~address_valid_q | line_match)));
   end
