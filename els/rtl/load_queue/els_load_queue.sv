@@ -130,10 +130,12 @@ module els_load_queue
   // Kill and flush
   // ==========================================================================
   // Every entry compares its ROB index with the kill. The sequencer's
-  // irrevocable operation is left in place.
+  // irrevocable operation is left in place, and so is an entry that
+  // commits in the cycle of a flush.
   always_comb begin
     for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
-      entry_squash[entry] = valid_q[entry] && rob_killed(static_q[entry].rob, core_kill) &&
+      entry_squash[entry] = valid_q[entry] && !entry_commit[entry] &&
+        rob_killed(static_q[entry].rob, core_kill) &&
         !(atomic_irrevocable_q.valid && (atomic_irrevocable_q.load.index == LOAD_INDEX_W'(entry)));
     end
   end

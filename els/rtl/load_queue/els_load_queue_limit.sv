@@ -48,7 +48,7 @@ module els_load_queue_limit
       entry_fence_perform[entry] = oldest_unperformed[entry] &&
         (static_q[entry].kind == KIND_FENCE) && !entry_squash[entry] &&
         (!(static_q[entry].predecessor.write | static_q[entry].predecessor.device_output) ||
-        !sq_older(store_queue_head_q, static_q[entry].store_boundary));
+        sq_at_or_after(store_queue_head_q, static_q[entry].store_boundary));
     end
   end
 

@@ -84,14 +84,14 @@ module els_load_queue_park
     for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
       case (park_q[entry])
         PARK_STORE_DRAIN: begin
-          store_ready[entry] = sq_older(access_q[entry].store, store_queue_head_q);
+          store_ready[entry] = !sq_at_or_after(access_q[entry].store, store_queue_head_q);
         end
         PARK_STORE_DATA: begin
           store_ready[entry] = store_queue_data_valid_q[store_entry(access_q[entry].store.index)];
         end
         PARK_ADDRESSES: begin
           store_ready[entry] = !store_queue_oldest_unknown_q.valid ||
-            !sq_older(store_queue_oldest_unknown_q.store, static_q[entry].store_boundary);
+            sq_at_or_after(store_queue_oldest_unknown_q.store, static_q[entry].store_boundary);
         end
         default: store_ready[entry] = 1'b0;
       endcase

@@ -130,6 +130,20 @@ package els_load_queue_pkg;
     return ahead;
   endfunction
 
+  // Boundaries
+  // A boundary is a tail value and may lie one whole lap after a live entry
+  // (the queue was full when it was taken). Equal indices with different
+  // wrap bits therefore put the entry a lap before the boundary.
+  function automatic logic lq_at_or_after(input lq_t entry, input lq_t boundary);
+    return (entry.wrap == boundary.wrap) ? (entry.index >= boundary.index)
+                                         : (entry.index < boundary.index);
+  endfunction
+
+  function automatic logic sq_at_or_after(input sq_t entry, input sq_t boundary);
+    return (entry.wrap == boundary.wrap) ? (entry.index >= boundary.index)
+                                         : (entry.index < boundary.index);
+  endfunction
+
   // Operation classes
   // A fence that orders later reads (r or i in its successor set) is a
   // barrier, and every other fence performs when it is allocated.

@@ -74,7 +74,7 @@ module els_load_queue_search
   function automatic logic stale_value(input violation_search_t search, input lq_t load,
                                        input word_address_t word, input byte_mask_t mask,
                                        input logic forwarded, input sq_t store);
-    return search.valid && !lq_older(load, search.boundary) && (word == search.word) &&
+    return search.valid && lq_at_or_after(load, search.boundary) && (word == search.word) &&
       (|(mask & search.mask)) && (!forwarded || sq_older(store, search.store));
   endfunction
 
