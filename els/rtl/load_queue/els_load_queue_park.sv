@@ -174,11 +174,12 @@ module els_load_queue_park
   // One cycle picks and lowers issue allowed, the next registers the slot,
   // and the slot is in L1 the cycle after. The sequencer's result goes
   // first and is picked once until the pipe takes it.
-  lq_mask_t ready;
-  logic     sequencer_busy_q;
-  logic     sequencer_reserve;
-  logic     sequencer_reserved_q;
-  logic     replay_reserved_q;
+  lq_mask_t   ready;
+  load_slot_t slot_d;
+  logic       sequencer_busy_q;
+  logic       sequencer_reserve;
+  logic       sequencer_reserved_q;
+  logic       replay_reserved_q;
 
   always_comb begin
     for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
@@ -211,14 +212,13 @@ module els_load_queue_park
   end
 
   // Busy from the pick until the pipe takes the result, or until the
-  // sequencer withdraws it before the slot is registered
+  // result is withdrawn or squashed before the slot is registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sequencer_busy_q <= 1'b0;
     end else if (sequencer_reserve) begin
       sequencer_busy_q <= 1'b1;
-    end else if (load_queue_atomic_taken_l1 ||
-                 (sequencer_reserved_q && !atomic_load_queue_result_q.valid)) begin
+    end else if (load_queue_atomic_taken_l1 || (sequencer_reserved_q && !slot_d.valid)) begin
       sequencer_busy_q <= 1'b0;
     end
   end
@@ -226,10 +226,15 @@ module els_load_queue_park
   // ==========================================================================
   // Slot
   // ==========================================================================
-  load_slot_t slot_d;
-  lq_t        replay_index;
-  vaddr_t     replay_address;
-  logic       replay_live;
+  logic result_squashed;
+
+  function automatic logic [LOAD_INDEX_W-1:0] result_entry(input logic [LOAD_INDEX_W-1:0] index);
+    return (32'(index) < LOAD_QUEUE_ENTRIES) ? index : '0;
+  endfunction
+
+  lq_t    replay_index;
+  vaddr_t replay_address;
+  logic   replay_live;
 
   always_comb begin
     replay_index.index = '0;
@@ -246,10 +251,14 @@ module els_load_queue_park
     end
   end
 
+  // A result that a kill of this cycle squashes is dropped here, because
+  // the sequencer withdraws it only in the next cycle.
+  assign result_squashed = entry_squash[result_entry(atomic_load_queue_result_q.index.index)];
+
   always_comb begin
     slot_d = '0;
     if (sequencer_reserved_q) begin
-      slot_d.valid = atomic_load_queue_result_q.valid;
+      slot_d.valid = atomic_load_queue_result_q.valid && !result_squashed;
       slot_d.sequencer = 1'b1;
       slot_d.irrevocable = atomic_irrevocable_q.valid &&
                            (atomic_irrevocable_q.load == atomic_load_queue_result_q.index);
