@@ -117,6 +117,7 @@ module els_tb;
   longint unsigned    reset_release[HARTS];
   longint unsigned    reset_release_cycle[HARTS];
   int unsigned        active_harts;
+  int                 trace_hart;
 
   // per-hart monitors
   longint unsigned    hold_since[HARTS];
@@ -832,6 +833,7 @@ module els_tb;
     for (int hart = 0; hart < HARTS; hart++) begin
       core[hart] = new(hart, knobs, seed, memory.memory);
       core[hart].trace = $test$plusargs("trace");
+      if ($value$plusargs("trace_hart=%d", trace_hart)) core[hart].trace &= (hart == trace_hart);
       if (hart >= int'(active_harts)) core[hart].source.idle = 1'b1;
     end
     configure_cores(test_name);
