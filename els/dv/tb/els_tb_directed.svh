@@ -576,26 +576,49 @@ task automatic test_measure_latency();
 endtask
 
 // Every pipe and port busy each cycle while loads hit, full groups while
-// entries are free, and one store drained per cycle.
+// entries are free, and one store drained per cycle. The queues are first
+// filled with issue held, so every pipe has work for a whole burst.
 task automatic test_throughput();
   int unsigned window = 2000;
-  int unsigned pipe_idle[LOAD_PIPES + STORE_PIPES];
-  int unsigned cycles_with_work = 0;
+  int unsigned burst = 30;
+  int unsigned not_allowed = 0;
+  int unsigned cycles_with_room = 0;
   int unsigned short_groups = 0;
   int unsigned drain_bubbles = 0;
   int unsigned latency_other = 0;
+  int unsigned issues[LOAD_PIPES + STORE_PIPES + STORE_DATA_PORTS];
+  int unsigned least = burst;
+  string       counts = "";
 
-  core[0].full_rate = 1'b1;
-  run_cycles(200);
-  foreach (pipe_idle[i]) pipe_idle[i] = 0;
-  for (int cycle = 0; cycle < window; cycle++) begin
+  // dispatch until the queues are full
+  core[0].random_issue = 1'b0;
+  core[0].full_rate    = 1'b1;
+  for (int cycle = 0; cycle < 200; cycle++) begin
     tick();
-    if (load_allowed[0] !== '1 || store_allowed[0] !== '1) pipe_idle[0]++;
     if (dispatch_status[0].free_loads >= WIDTH && dispatch_status[0].free_stores >= WIDTH &&
         !dispatch_status[0].block) begin
-      cycles_with_work++;
+      cycles_with_room++;
       if (dispatch[0].slot[WIDTH-1].valid !== 1'b1) short_groups++;
     end
+  end
+
+  // a burst with work for every pipe and port
+  foreach (issues[i]) issues[i] = 0;
+  core[0].random_issue = 1'b1;
+  for (int cycle = 0; cycle < burst; cycle++) begin
+    tick();
+    for (int pipe = 0; pipe < LOAD_PIPES; pipe++) issues[pipe] += load_issue[0][pipe].valid;
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) issues[LOAD_PIPES + pipe] += store_issue[0][pipe].valid;
+    for (int port = 0; port < STORE_DATA_PORTS; port++) begin
+      issues[LOAD_PIPES + STORE_PIPES + port] += store_data[0][port].valid;
+    end
+  end
+
+  // steady state
+  for (int cycle = 0; cycle < window; cycle++) begin
+    tick();
+    if (load_allowed[0] !== '1 || store_allowed[0] !== '1) not_allowed++;
+
     // a committed store waits a few cycles for the drain port, then drains back to back
     if (core[0].drain_pending.size() != 0 && drain[0].valid !== 1'b1 &&
         core[0].drain_pending[0].commit_cycle + 3 < els_cycle) begin
@@ -605,10 +628,20 @@ task automatic test_throughput();
   foreach (core[0].latency_count[latency]) begin
     if (latency != 3) latency_other += core[0].latency_count[latency];
   end
-  $display("MEASURE throughput over %0d cycles: issue not allowed in %0d, short groups %0d of %0d, drain bubbles %0d, writebacks not at 3 cycles %0d",
-           window, pipe_idle[0], short_groups, cycles_with_work, drain_bubbles, latency_other);
-  require(pipe_idle[0] == 0, $sformatf("issue not allowed in %0d cycles", pipe_idle[0]));
+  foreach (issues[i]) begin
+    counts = {counts, $sformatf(" %0d", issues[i])};
+    if (issues[i] < least) least = issues[i];
+  end
+  $display("MEASURE dispatch: %0d short groups in %0d cycles with room for a group", short_groups,
+           cycles_with_room);
+  $display("MEASURE issues per load pipe, store pipe and data port in %0d cycles:%s", burst,
+           counts);
+  $display("MEASURE steady state over %0d cycles: issue not allowed in %0d, drain bubbles %0d, writebacks not at 3 cycles %0d",
+           window, not_allowed, drain_bubbles, latency_other);
+  require(cycles_with_room > 0, "the queues never had room for a group");
   require(short_groups == 0, $sformatf("%0d short groups with entries free", short_groups));
+  require(least == burst, $sformatf("a pipe or port took only %0d of %0d issues", least, burst));
+  require(not_allowed == 0, $sformatf("issue not allowed in %0d cycles", not_allowed));
   require(drain_bubbles == 0, $sformatf("%0d cycles without a drain", drain_bubbles));
   require(latency_other == 0, $sformatf("%0d loads not written back in 3 cycles", latency_other));
   core[0].full_rate = 1'b0;
