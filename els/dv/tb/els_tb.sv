@@ -149,6 +149,9 @@ module els_tb;
   logic [11:0]     csr_read_address[HARTS];
   logic [11:0]     csr_write_address[HARTS][$];
   logic [63:0]     csr_write_data[HARTS][$];
+  logic [11:0]     csr_read_queue[$];
+  logic [63:0]     csr_read_data;
+  bit              csr_read_done;
 
   `include "els_tb_directed.svh"
 
@@ -652,6 +655,10 @@ module els_tb;
         els_fail($sformatf("hart %0d: no register response in the cycle after the request", hart));
       end else begin
         csr_check(hart, csr_response[hart].data);
+        if (hart == 0) begin
+          csr_read_data = csr_response[hart].data;
+          csr_read_done = 1'b1;
+        end
       end
       csr_pending[hart] = 1'b0;
     end else if (csr_response[hart].valid === 1'b1) begin
@@ -664,6 +671,9 @@ module els_tb;
       request.valid   = 1'b1;
       request.address = '0;
       csr_due[hart]   = 1'b0;
+    end else if (hart == 0 && csr_read_queue.size() != 0) begin
+      request.valid   = 1'b1;
+      request.address = csr_read_queue[0];
     end else if (csr_write_address[hart].size() != 0) begin
       request.valid      = 1'b1;
       request.write      = 1'b1;
@@ -682,6 +692,10 @@ module els_tb;
           counter_seen[hart][(request.address - 'h100) / 8] = request.write_data;
         end
       end else begin
+        if (hart == 0 && csr_read_queue.size() != 0 && request.address == csr_read_queue[0]) begin
+          void'(csr_read_queue.pop_front());
+          csr_read_done = 1'b0;
+        end
         csr_pending[hart]      = 1'b1;
         csr_read_address[hart] = request.address;
         csr_reads[hart]++;

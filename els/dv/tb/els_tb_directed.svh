@@ -111,6 +111,37 @@ task automatic tick(int unsigned cycles = 1);
   repeat (cycles) @(posedge clk_i);
 endtask
 
+// Register reads of hart 0, to see that a case reached its park condition
+localparam logic [11:0] MISS_PARKS       = 12'h128;
+localparam logic [11:0] TLB_PARKS        = 12'h130;
+localparam logic [11:0] PARTIAL_PARKS    = 12'h138;
+localparam logic [11:0] WAIT_PARKS       = 12'h140;
+localparam logic [11:0] VIOLATIONS       = 12'h118;
+localparam logic [11:0] ORDERING_REPLAYS = 12'h120;
+localparam logic [11:0] AMOS             = 12'h148;
+
+task automatic read_register(logic [11:0] address, output logic [63:0] data);
+  int unsigned waited = 0;
+  csr_read_queue.push_back(address);
+  csr_read_done = 1'b0;
+  while (csr_read_queue.size() != 0 || !csr_read_done) begin
+    tick();
+    if (++waited > CASE_TIMEOUT) begin
+      els_fail($sformatf("register %0h never answered", address));
+      end_test();
+    end
+  end
+  data = csr_read_data;
+endtask
+
+task automatic require_counter(logic [11:0] address, string name, longint unsigned least);
+  logic [63:0] value;
+  tick(2);
+  read_register(address, value);
+  $display("MEASURE %s counter %0d (at least %0d)", name, value, least);
+  require(value >= least, $sformatf("%s counter %0d, expected at least %0d", name, value, least));
+endtask
+
 task automatic wait_dispatched(longint unsigned position);
   int unsigned waited = 0;
   while (instance_of(position) == null) begin
@@ -209,9 +240,11 @@ task automatic test_park_conditions(string name);
     "park_miss": begin
       for (int i = 0; i < 8; i++) park_case("miss", i);
       require(memory.side[0].misses >= 8, "too few forced misses");
+      require_counter(MISS_PARKS, "miss park", 8);
     end
     "park_tlb": begin
       for (int i = 0; i < 8; i++) park_case("tlb", i);
+      require_counter(TLB_PARKS, "TLB park", 8);
     end
     "park_retry": begin
       for (int i = 0; i < 8; i++) park_case("retry", i);
@@ -219,6 +252,7 @@ task automatic test_park_conditions(string name);
     "park_partial": begin
       for (int i = 0; i < 4; i++) park_case("partial", i);
       for (int i = 0; i < 4; i++) park_case("alias", i);
+      require_counter(PARTIAL_PARKS, "partial park", 8);
     end
     "park_data": begin
       for (int i = 0; i < 8; i++) park_case("data", i);
@@ -277,6 +311,7 @@ task automatic test_park_wait();
             $sformatf("round %0d: trained load was replayed", round));
     finish_case();
   end
+  require_counter(WAIT_PARKS, "wait-table park", 4);
 endtask
 
 // LR and I/O loads go to the sequencer at the head
@@ -432,12 +467,14 @@ task automatic test_violation_pipes();
       tick(5);
       issue_store(store_position, pipe);
       tick(6);
-      require(core[0].replays == replays_before + 1,
-              $sformatf("store pipe %0d size %0d: %0d replays, expected one", pipe, size,
-                        core[0].replays - replays_before));
+      require(core[0].replays == replays_before + 1 &&
+              core[0].last_replay_cause == CAUSE_STORE_LOAD,
+              $sformatf("store pipe %0d size %0d: %0d replays, expected one store-load replay",
+                        pipe, size, core[0].replays - replays_before));
       finish_case();
     end
   end
+  require_counter(VIOLATIONS, "store-load replay", 4 * STORE_PIPES);
 endtask
 
 // ============================================================================
@@ -569,10 +606,13 @@ task automatic test_measure_latency();
     measure_replay = 1'b0;
     loss_latency   = int'(replay_seen_cycle - memory.side[0].loss_cycle);
     $display("MEASURE line loss to ordering replay: %0d cycles (3)", loss_latency);
-    require(replay_seen_cycle != 0 && loss_latency == 3,
-            $sformatf("line loss to replay: %0d cycles", loss_latency));
+    require(replay_seen_cycle != 0 && loss_latency == 3 &&
+            core[0].last_replay_cause == CAUSE_ORDERING,
+            $sformatf("line loss to ordering replay: %0d cycles, cause %s", loss_latency,
+                      core[0].last_replay_cause.name()));
     finish_case();
   end
+  require_counter(ORDERING_REPLAYS, "ordering replay", 1);
 endtask
 
 // Every pipe and port busy each cycle while loads hit, full groups while
@@ -680,6 +720,7 @@ task automatic test_atomics();
       finish_case();
     end
   end
+  require_counter(AMOS, "AMO", 18);
 endtask
 
 // ============================================================================
