@@ -21,7 +21,9 @@ module ebr_checkpoint_store_checker
   input logic      [         PORTS:0] resolve_winner_onehot_r2,
   input cover_t    [         PORTS:0] resolve_checkpoint_covering_r2,
   input logic      [         PORTS:0] candidate_hit_r2,
-  input logic                         checkpoint_walker_hit_k
+  input logic                         checkpoint_walker_hit_k,
+  input tag_mask_t                    boq_live_q,
+  input tag_t      [ CHECKPOINTS-1:0] checkpoint_owner_q
 );
 
   localparam int unsigned LEAVES = PORTS + 1;
@@ -53,6 +55,21 @@ module ebr_checkpoint_store_checker
   allocation_from_free :
   assert property ((allocate_mask_a & checkpoint_valid_q) == '0)
   else $error("checkpoint allocated while valid");
+
+  // A taken checkpoint is released in the cycle after its owner's index
+  // leaves the queue, before that index can be handed out again
+  logic [2**TAG_INDEX_W-1:0] live_padded;
+
+  assign live_padded = (2 ** TAG_INDEX_W)'(boq_live_q);
+
+  for (genvar id = 0; id < CHECKPOINTS; id++) begin : g_release
+    released_after_owner :
+    assert property (
+      checkpoint_valid_q[id] && !live_padded[checkpoint_owner_q[id].index]
+      |=> !checkpoint_valid_q[id]
+    )
+    else $error("checkpoint %0d outlived its owner", id);
+  end
 
   valid_count_bound :
   assert property ($countones(checkpoint_valid_q) <= CHECKPOINTS)
@@ -147,5 +164,7 @@ bind ebr_checkpoint_store ebr_checkpoint_store_checker u_checkpoint_store_checke
   .resolve_winner_onehot_r2      (resolve_winner_onehot_r2),
   .resolve_checkpoint_covering_r2(resolve_checkpoint_covering_r2),
   .candidate_hit_r2              (candidate_hit_r2),
-  .checkpoint_walker_hit_k       (checkpoint_walker_hit_k)
+  .checkpoint_walker_hit_k       (checkpoint_walker_hit_k),
+  .boq_live_q                    (boq_live_q),
+  .checkpoint_owner_q            (checkpoint_owner_q)
 );

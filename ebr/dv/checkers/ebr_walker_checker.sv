@@ -117,6 +117,13 @@ module ebr_walker_checker
   )
   else $error("walker: flush not followed by a restore");
 
+  a_restore_after_walk :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    walker_restore_valid_q |-> !walker_block_q
+  )
+  else $error("walker: restore pulse while a walk is in progress");
+
   a_single_pulse :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)

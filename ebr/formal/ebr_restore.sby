@@ -1,0 +1,58 @@
+# ============================================================================
+# ebr_restore.sby : restore path proofs on the formal build
+# ============================================================================
+
+# Each induction task proves one term of the restore harness in one step
+# from all of them held in the cycle before, so together they are
+# inductive. The depth task covers the longest replays and walks across a
+# tag or ROB wraparound.
+
+[tasks]
+restore_map         induct
+restore_tags        induct
+restore_rob         induct
+restore_rob_tags    induct
+restore_rob_links   induct
+restore_log         induct
+restore_chain       induct
+restore_chain_tags  induct
+restore_rename      induct
+restore_checkpoints induct
+restore_covers      induct
+restore_walker      induct
+restore_depth       witness
+
+[options]
+induct:  mode prove
+induct:  depth 1
+witness: mode cover
+witness: depth 16
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+restore_map:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=0 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_tags:        read_slang -D FORMAL -D EBR_RESTORE_SELECT=1 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=2 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob_tags:    read_slang -D FORMAL -D EBR_RESTORE_SELECT=9 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob_links:   read_slang -D FORMAL -D EBR_RESTORE_SELECT=10 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_log:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=3 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_chain:       read_slang -D FORMAL -D EBR_RESTORE_SELECT=4 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_chain_tags:  read_slang -D FORMAL -D EBR_RESTORE_SELECT=11 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rename:      read_slang -D FORMAL -D EBR_RESTORE_SELECT=5 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_checkpoints: read_slang -D FORMAL -D EBR_RESTORE_SELECT=6 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_covers:      read_slang -D FORMAL -D EBR_RESTORE_SELECT=7 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_walker:      read_slang -D FORMAL -D EBR_RESTORE_SELECT=8 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_depth:       read_slang -D FORMAL -D EBR_RESTORE_COVER -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+prep -top ebr_restore_tb
+memory_map
+opt -fast
+opt_clean
+simplemap
+opt_clean
+
+[files]
+../rtl
+ebr_restore_tb.sv
