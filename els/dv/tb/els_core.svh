@@ -293,7 +293,9 @@ class els_core;
   // writes back with an access fault, while its address half has none.
   function exception_e expected_exception(els_op op, bit at_writeback);
     if (reference.expect_misaligned(op)) return EXCEPTION_MISALIGNED;
-    if (reference.expect_fault(op)) return EXCEPTION_PAGE_FAULT;
+    if (reference.expect_fault(op)) begin
+      return els_is_access_fault(op.address) ? EXCEPTION_ACCESS_FAULT : EXCEPTION_PAGE_FAULT;
+    end
     if (at_writeback && op.kind inside {OP_AMO, OP_LR, OP_SC} && els_is_io(op.address)) begin
       return EXCEPTION_ACCESS_FAULT;
     end

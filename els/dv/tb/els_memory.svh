@@ -83,7 +83,8 @@ typedef enum int {
   ANSWER_MISS,
   ANSWER_TLB_MISS,
   ANSWER_RETRY,
-  ANSWER_FAULT
+  ANSWER_FAULT,
+  ANSWER_ACCESS_FAULT
 } els_answer_e;
 
 class els_answer;
@@ -346,6 +347,7 @@ class els_memory_side;
   function els_answer_e translate(int unsigned hart, longint unsigned address);
     els_hart_side    s    = side[hart];
     longint unsigned page = s.page(address);
+    if (els_is_access_fault(address)) return ANSWER_ACCESS_FAULT;
     if (els_is_fault(address)) return ANSWER_FAULT;
     if (s.pages.exists(page)) return ANSWER_HIT;
     if (s.refill_due.exists(page) || s.random.chance(knobs.tlb_miss_permille)) begin
@@ -401,7 +403,7 @@ class els_memory_side;
     translation = translate(hart, address);
     if (translation != ANSWER_HIT) begin
       answer.result = translation;
-      if (translation == ANSWER_FAULT) s.faults++;
+      if (translation inside {ANSWER_FAULT, ANSWER_ACCESS_FAULT}) s.faults++;
       return answer;
     end
 

@@ -37,7 +37,7 @@ class els_program;
     if (allow_special && random.chance(knobs.io_permille)) begin
       line = IO_BASE + hart * 256 + random.below(2) * LINE_BYTES;
     end else if (allow_special && random.chance(knobs.fault_permille)) begin
-      line = FAULT_BASE + random.below(4) * LINE_BYTES;
+      line = FAULT_BASE + random.below(2) * PAGE_BYTES + random.below(4) * LINE_BYTES;
     end else if (random.chance(knobs.shared_permille)) begin
       line = SHARED_BASE + random.below(knobs.lines) * LINE_BYTES;
     end else begin

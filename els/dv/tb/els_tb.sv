@@ -527,7 +527,8 @@ module els_tb;
           translation_response[hart][pipe].valid   = 1'b1;
           translation_response[hart][pipe].result  =
             (result == ANSWER_HIT) ? TRANSLATION_HIT :
-            (result == ANSWER_TLB_MISS) ? TRANSLATION_MISS : TRANSLATION_PAGE_FAULT;
+            (result == ANSWER_TLB_MISS) ? TRANSLATION_MISS :
+            (result == ANSWER_ACCESS_FAULT) ? TRANSLATION_ACCESS_FAULT : TRANSLATION_PAGE_FAULT;
           translation_response[hart][pipe].address = paddr_t'(address);
           translation_response[hart][pipe].io      = els_is_io(address);
         end
@@ -561,7 +562,8 @@ module els_tb;
       ANSWER_MISS:     return RESULT_MISS;
       ANSWER_TLB_MISS: return RESULT_TLB_MISS;
       ANSWER_RETRY:    return RESULT_RETRY;
-      default:         return RESULT_PAGE_FAULT;
+      ANSWER_FAULT:    return RESULT_PAGE_FAULT;
+      default:         return RESULT_ACCESS_FAULT;
     endcase
   endfunction
 

@@ -76,8 +76,13 @@ function automatic bit els_is_io(longint unsigned address);
   return (address & ~(PAGE_BYTES - 1)) == IO_BASE;
 endfunction
 
+// The first fault page gives page faults, the next access faults
 function automatic bit els_is_fault(longint unsigned address);
-  return (address & ~(PAGE_BYTES - 1)) == FAULT_BASE;
+  return (address & ~(2 * PAGE_BYTES - 1)) == FAULT_BASE;
+endfunction
+
+function automatic bit els_is_access_fault(longint unsigned address);
+  return (address & ~(PAGE_BYTES - 1)) == FAULT_BASE + PAGE_BYTES;
 endfunction
 
 function automatic longint unsigned els_line(longint unsigned address);
