@@ -9,7 +9,10 @@
 # one step of induction from all of them held in the cycle before, so
 # together they are inductive. Restore and progress are bounded at 9 steps,
 # which reach no tag wraparound. The wraps task finds two tag wraparounds
-# with a walk in progress first at step 16.
+# with a walk in progress first at step 16. The life_bound task proves the
+# tag-life bound on the environment and shadow model alone, with the
+# block's rename status cut free, and the life task carries it over to the
+# block's live bits.
 
 [tasks]
 lemmas           lemma
@@ -36,6 +39,8 @@ reuse            unbounded invariant cut
 restore          bounded invariant
 progress         bounded invariant
 wraps            witness invariant
+life_bound       unbounded shadow
+life             unbounded invariant cut deep
 
 [options]
 lemma:     mode prove
@@ -47,6 +52,8 @@ bounded:   depth 9
 witness:   mode cover
 witness:   depth 17
 timeout 600
+shadow:    timeout 3600
+deep:      timeout 3600
 
 [engines]
 smtbmc yices
@@ -76,11 +83,14 @@ reuse:           read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_REUSE -f
 restore:         read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_PROPERTY_RESTORE -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 progress:        read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_FORMAL_FAIR -D EBR_PROPERTY_PROGRESS -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 wraps:           read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_COVER_WRAPS -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
+life_bound:      read_slang -D FORMAL -D EBR_FORMAL_FAIR -D EBR_SHADOW_LIFE -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
+life:            read_slang -D FORMAL -D EBR_INVARIANTS -D EBR_FORMAL_FAIR -D EBR_PROPERTY_LIFE -f rtl/formal.f ebr_formal_tb.sv --top ebr_formal_tb
 prep -top ebr_formal_tb
 memory_map
 opt -fast
 invariant:       cutpoint w:u_dut.early_resolve_candidate_q
 cut:             cutpoint w:u_dut.walker_block_q
+shadow:          cutpoint w:status
 opt_clean
 simplemap
 opt_clean

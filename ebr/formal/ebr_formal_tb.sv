@@ -180,8 +180,9 @@ module ebr_formal_tb
   freelist_head_t                     pending_head_q;
   logic           [RESTORE_AGE_W-1:0] pending_age_q;
 
-  // Block state for the progress bound
+  // Tag lives for the progress bound
   logic           [TAGS-1:0][AGE_W-1:0] dut_live_age_q;
+  logic           [TAGS-1:0][AGE_W-1:0] shadow_live_age_q;
 
   // ==========================================================================
   // Rename group
@@ -678,16 +679,22 @@ module ebr_formal_tb
     end
   end
 
-  // Life of every tag inside the block
+  // Life of every tag inside the block and in the shadow model
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dut_live_age_q <= '0;
+      dut_live_age_q    <= '0;
+      shadow_live_age_q <= '0;
     end else begin
       for (int index = 0; index < TAGS; index++) begin
         if (!u_dut.boq_live_q[index]) begin
           dut_live_age_q[index] <= '0;
         end else if (dut_live_age_q[index] != '1) begin
           dut_live_age_q[index] <= dut_live_age_q[index] + 1'b1;
+        end
+        if (!live_q[index]) begin
+          shadow_live_age_q[index] <= '0;
+        end else if (shadow_live_age_q[index] != '1) begin
+          shadow_live_age_q[index] <= shadow_live_age_q[index] + 1'b1;
         end
       end
     end
@@ -699,6 +706,8 @@ module ebr_formal_tb
   logic [TAG_COUNT_W-1:0] live_count;
   logic                   reuse_of_live;
   logic                   life_within_bound;
+  logic                   shadow_life_within_bound;
+  tag_mask_t              shadow_late;
 
   always_comb begin
     live_count = '0;
@@ -713,7 +722,9 @@ module ebr_formal_tb
       if (dut_live_age_q[index] > AGE_W'(LIFE_BOUND)) begin
         life_within_bound = 1'b0;
       end
+      shadow_late[index] = shadow_live_age_q[index] > AGE_W'(LIFE_BOUND);
     end
+    shadow_life_within_bound = (shadow_late == '0);
   end
 
   // ==========================================================================
@@ -1005,6 +1016,139 @@ module ebr_formal_tb
   end
 
   // ==========================================================================
+  // Life invariants
+  // ==========================================================================
+  // Under the fairness rules every unresolved tag gets its result at an
+  // allocation age of 3, and at most one group's tags share an age, so the
+  // two ports always suffice. The tag-life proof needs these on top of the
+  // shadow-only invariants above.
+  localparam int unsigned LIFE_INVARIANTS = 5;
+  localparam int unsigned READY_W = 3;
+  localparam logic [INVARIANTS-1:0] SHADOW_INVARIANTS = 17'b1_1000_0001_1111_1010;
+
+  logic                       life_wait;
+  logic                       life_result;
+  logic                       life_groups;
+  logic                       life_age;
+  logic                       life_rank;
+  logic [LIFE_INVARIANTS-1:0] life_now;
+  logic [LIFE_INVARIANTS-1:0] life_held_q;
+
+  always_comb begin
+    life_wait   = commit_wait_q <= 2'd2;
+    life_result = 1'b1;
+    life_groups = 1'b1;
+    life_age    = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      if (live_q[index] && !resulted_q[index] && allocation_age_q[index] > AGE_W'(3)) begin
+        life_result = 1'b0;
+      end
+      if (live_q[index] && allocation_age_q[index] != shadow_live_age_q[index]) begin
+        life_age = 1'b0;
+      end
+    end
+    for (int age = 0; age <= 3; age++) begin
+      logic [TAG_COUNT_W-1:0] sharing;
+      sharing = '0;
+      for (int index = 0; index < TAGS; index++) begin
+        sharing = sharing + TAG_COUNT_W'(live_q[index] && allocation_age_q[index] == AGE_W'(age));
+      end
+      if (sharing > TAG_COUNT_W'(WIDTH)) begin
+        life_groups = 1'b0;
+      end
+    end
+  end
+
+  // The proof watches one tag, chosen freely and held, which covers every
+  // tag and keeps each solver call to one tag's rank. Simulation watches
+  // them all.
+  tag_mask_t watched;
+
+`ifdef FORMAL
+  logic [TAG_INDEX_W-1:0] watched_index_q;
+
+  always_ff @(posedge clk_i) begin
+    watched_index_q <= watched_index_q;
+  end
+
+  always_comb begin
+    watched = '0;
+    watched[watched_index_q] = 1'b1;
+  end
+`else
+  assign watched = '1;
+`endif
+
+  // Ranking of each live tag
+  // Entry k from the ROB head is ready to commit in ready[k] cycles at the
+  // latest: 3 minus the result age once resulted, and 6 minus the allocation
+  // age before. A tag at position p then commits within rank cycles, the
+  // largest of ready[j] + 2 + 3 * ((p - j) / 2) over the entries j up to it,
+  // where the run of entries at the head that are ready already counts
+  // 2 - commit_wait_q + 3 * (p / 2) instead. Each cycle lowers the rank by at
+  // least one, so a tag's age plus its rank never grows.
+  logic [ROB_ENTRIES-1:0][READY_W-1:0] entry_ready;
+  logic [TAGS-1:0][AGE_W-1:0]          tag_rank;
+
+  always_comb begin
+    for (int position = 0; position < ROB_ENTRIES; position++) begin
+      rob_t                   entry;
+      logic [TAG_INDEX_W-1:0] tag;
+      entry = rob_add(rob_head_q, (ROB_INDEX_W + 1)'(position));
+      tag   = entry_tag_q[entry.index].index;
+      entry_ready[position] = '0;
+      if (entry_branch_q[entry.index]) begin
+        if (resulted_q[tag]) begin
+          entry_ready[position] = READY_W'(2'd3 - result_age_q[tag]);
+        end else if (allocation_age_q[tag] < AGE_W'(6)) begin
+          entry_ready[position] = READY_W'(AGE_W'(6) - allocation_age_q[tag]);
+        end
+      end
+    end
+
+    for (int index = 0; index < TAGS; index++) begin
+      logic [ROB_INDEX_W:0] place;
+      logic                 ready_run;
+      place           = rob_distance(rob_head_q, tag_rob_q[index]);
+      ready_run       = 1'b1;
+      tag_rank[index] = '0;
+      for (int position = 0; position < ROB_ENTRIES; position++) begin
+        logic [AGE_W-1:0] term;
+        if ((ROB_INDEX_W + 1)'(position) <= place) begin
+          if (entry_ready[position] != '0) begin
+            ready_run = 1'b0;
+          end
+          term = AGE_W'(entry_ready[position]) + AGE_W'(2) +
+                 AGE_W'(3) * AGE_W'((place - (ROB_INDEX_W + 1)'(position)) >> 1);
+          if (position == 0 && ready_run) begin
+            term = AGE_W'(2) - AGE_W'(commit_wait_q) + AGE_W'(3) * AGE_W'(place >> 1);
+          end else if (ready_run) begin
+            term = '0;
+          end
+          if (term > tag_rank[index]) begin
+            tag_rank[index] = term;
+          end
+        end
+      end
+    end
+
+    life_rank = 1'b1;
+    for (int index = 0; index < TAGS; index++) begin
+      if (live_q[index] && watched[index] &&
+          (AGE_W + 1)'(shadow_live_age_q[index]) + (AGE_W + 1)'(tag_rank[index]) >
+          (AGE_W + 1)'(LIFE_BOUND - 1)) begin
+        life_rank = 1'b0;
+      end
+    end
+  end
+
+  assign life_now = {life_rank, life_age, life_groups, life_result, life_wait};
+
+  always_ff @(posedge clk_i) begin
+    life_held_q <= life_now | {LIFE_INVARIANTS{!rst_ni}};
+  end
+
+  // ==========================================================================
   // Depth witness
   // ==========================================================================
   // Counts how often tag index 0 is handed out with a new wrap bit, so two
@@ -1067,6 +1211,26 @@ module ebr_formal_tb
     assert (lemma_early_idle);
     assert (lemma_block_tail);
   end
+`elsif EBR_SHADOW_LIFE
+  // The block's rename status and restore are cut free, so only the
+  // environment and the shadow model remain. The free-tag count is tied to
+  // the shadow live set, as the squash task proves, and the invariants that
+  // name no block signal are assumed from the cycle before.
+  always_comb begin
+    assume ((invariant_held_q & SHADOW_INVARIANTS) == SHADOW_INVARIANTS);
+    assume (life_held_q == '1);
+    if (active) begin
+      assume (status.free_tags == TAG_COUNT_W'(TAGS) - live_count);
+    end
+    if (rst_ni) begin
+      assert (life_wait);
+      assert (life_result);
+      assert (life_groups);
+      assert (life_age);
+      assert (life_rank);
+    end
+    assert ((shadow_late & watched) == '0);
+  end
 `else
   always_comb begin
     assume (lemma_early_idle);
@@ -1113,6 +1277,14 @@ module ebr_formal_tb
       assert (!restore.valid || pending_restore_q);
       assert (!restore.valid || (restore.map == pending_map_q &&
                                  restore.freelist_head == pending_head_q));
+`endif
+`ifdef EBR_PROPERTY_LIFE
+      // The shadow bound is proved on the shadow model alone by the life
+      // tasks. The block's tag lives equal the shadow's because the queue
+      // invariant ties the live bits together in every cycle.
+      assume (shadow_life_within_bound);
+      assert (dut_live_age_q == shadow_live_age_q);
+      assert (life_within_bound);
 `endif
 `ifdef EBR_PROPERTY_PROGRESS
       assert (life_within_bound);
@@ -1169,6 +1341,8 @@ module ebr_formal_tb
 
   progress_life: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active |-> life_within_bound);
+  progress_life_shadow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active |-> shadow_life_within_bound && dut_live_age_q == shadow_live_age_q);
   progress_restore: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active && pending_restore_q |-> pending_age_q <= RESTORE_AGE_W'(RESTORE_AGE_MAX));
   progress_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1183,6 +1357,10 @@ module ebr_formal_tb
   for (genvar number = 0; number < INVARIANTS; number++) begin : g_invariant
     invariant_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
       invariant_now[number]);
+  end
+
+  for (genvar number = 0; number < LIFE_INVARIANTS; number++) begin : g_life
+    life_holds: assert property (@(posedge clk_i) disable iff (!rst_ni) life_now[number]);
   end
 `endif
 

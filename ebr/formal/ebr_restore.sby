@@ -27,7 +27,7 @@ induct:  mode prove
 induct:  depth 1
 witness: mode cover
 witness: depth 16
-timeout 600
+timeout 3600
 
 [engines]
 smtbmc yices

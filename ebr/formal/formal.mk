@@ -10,37 +10,57 @@ FORMAL_TASKS      ?= lemmas inv_reset inv_idle inv_setup inv_tag_range inv_rob_e
                      inv_rob_tags inv_rob_links inv_rob_pairs inv_rob_back inv_result_age \
                      inv_shadow_pipe inv_queue inv_records inv_candidates inv_progress \
                      inv_kill inv_log oldest squash reuse restore progress wraps
+FORMAL_DEEP_TASKS ?= life_bound life
+RESTORE_TASKS     ?= restore_map restore_tags restore_rob restore_rob_tags restore_rob_links \
+                     restore_log restore_chain restore_chain_tags restore_rename \
+                     restore_checkpoints restore_covers restore_walker restore_depth
 FORMAL_JOBS       ?= $(JOBS)
 FORMAL_SIM_SEEDS  ?= 1 2 3 4
 FORMAL_SIM_CYCLES ?= 20000
 
-FORMAL_SIM_SOURCES := -f rtl/formal.f +define+EBR_FORMAL_SIM +define+EBR_FORMAL_FAIR \
-                      $(filter-out +define+%,$(CHECKERS)) formal/ebr_formal_tb.sv formal/ebr_formal_sim.sv
+FORMAL_SIM_SOURCES  := -f rtl/formal.f +define+EBR_FORMAL_SIM +define+EBR_FORMAL_FAIR \
+                       $(filter-out +define+%,$(CHECKERS)) formal/ebr_formal_tb.sv formal/ebr_formal_sim.sv
+RESTORE_SIM_SOURCES := -f rtl/formal.f $(filter-out +define+%,$(CHECKERS)) \
+                       formal/ebr_restore_tb.sv formal/ebr_restore_sim.sv
 
 # The simulator command comes from the tool include with its fields filled in.
 # The fetch model's C source belongs to the top-level testbench only.
 formal_sim_command = $(subst {sources},$(FORMAL_SIM_SOURCES),$(subst {top},ebr_formal_sim,$(subst \
                      {dir},$(FORMAL_DIR)/sim,$(subst {seed},$(1),$(subst {dut},ebr_top,$(subst \
                      {plusargs},+cycles=$(FORMAL_SIM_CYCLES),$(filter-out $(ISS_SOURCES),$(SIM_RUN))))))))
+restore_sim_command = $(subst {sources},$(RESTORE_SIM_SOURCES),$(subst {top},ebr_restore_sim,$(subst \
+                      {dir},$(FORMAL_DIR)/restore_sim,$(subst {seed},$(1),$(subst {dut},ebr_walker,$(subst \
+                      {plusargs},+cycles=$(FORMAL_SIM_CYCLES),$(filter-out $(ISS_SOURCES),$(SIM_RUN))))))))
 
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: formal formal-proofs formal-sim mutant-proofs
+.PHONY: formal formal-proofs formal-sim formal-deep mutant-proofs
 
 formal: formal-proofs formal-sim
 
 # Any failed, undecided or timed-out task gives a nonzero exit. The proof
-# file names its sources relative to its own folder, so it runs from there.
+# files name their sources relative to their own folder, so they run from
+# there.
 formal-proofs:
 	mkdir -p $(FORMAL_DIR)
 	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
 	  ebr_formal.sby $(FORMAL_TASKS)
 
+# The tag-life and restore path proofs would take CI past its time budget,
+# so they run outside it
+formal-deep:
+	mkdir -p $(FORMAL_DIR)
+	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
+	  ebr_formal.sby $(FORMAL_DEEP_TASKS)
+	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_restore \
+	  ebr_restore.sby $(RESTORE_TASKS)
+
 formal-sim:
 	$(if $(SIM_RUN),,$(error formal-sim needs the simulator command SIM_RUN))
-	mkdir -p $(FORMAL_DIR)/sim
+	mkdir -p $(FORMAL_DIR)/sim $(FORMAL_DIR)/restore_sim
 	$(foreach seed,$(FORMAL_SIM_SEEDS),$(call formal_sim_command,$(seed)) &&) true
+	$(foreach seed,$(FORMAL_SIM_SEEDS),$(call restore_sim_command,$(seed)) &&) true
 
 # Mutant rows proved equal to the design, each on a mutated copy of its
 # files in the build folder
