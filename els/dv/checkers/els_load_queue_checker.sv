@@ -7,30 +7,32 @@ module els_load_queue_checker
   import els_pkg::*;
   import els_load_queue_pkg::*;
 (
-  input logic                                    clk_i,
-  input logic                                    rst_ni,
-  input allocation_t    [             WIDTH-1:0] dispatch_allocation_a,
-  input lq_t                                     load_queue_head_q,
-  input lq_restore_t                             load_queue_restore_q,
-  input irrevocable_t                            atomic_irrevocable_q,
-  input load_slot_t                              load_queue_load_pipe_slot_l1,
-  input logic                                    load_queue_issue_allowed_q,
-  input atomic_result_t                          atomic_load_queue_result_q,
-  input logic                                    load_queue_atomic_taken_l1,
-  input lq_mask_t       [       STORE_PIPES-1:0] load_queue_order_violation_s4,
-  input loss_snapshot_t                          load_queue_order_loss_c1,
-  input lq_mask_t                                order_load_queue_hold_q,
-  input commit_limit_t                           load_queue_commit_limit_q,
-  input lq_head_t                                load_queue_atomic_head_q,
-  input lq_mask_t                                valid_q,
-  input lq_mask_t                                performed_q,
-  input lq_mask_t                                entry_allocate_a,
-  input lq_mask_t                                entry_commit,
-  input lq_mask_t                                entry_squash,
-  input lq_mask_t                                entry_fence_perform,
-  input lq_mask_t                                entry_sequencer_perform,
-  input lq_static_t     [LOAD_QUEUE_ENTRIES-1:0] static_q,
-  input park_e          [LOAD_QUEUE_ENTRIES-1:0] park_q
+  input logic                                      clk_i,
+  input logic                                      rst_ni,
+  input allocation_t      [             WIDTH-1:0] dispatch_allocation_a,
+  input lq_t                                       load_queue_head_q,
+  input lq_restore_t                               load_queue_restore_q,
+  input irrevocable_t                              atomic_irrevocable_q,
+  input nonspec_request_t                          atomic_nonspec_request_q,
+  input logic                                      memory_nonspec_ready,
+  input load_slot_t                                load_queue_load_pipe_slot_l1,
+  input logic                                      load_queue_issue_allowed_q,
+  input atomic_result_t                            atomic_load_queue_result_q,
+  input logic                                      load_queue_atomic_taken_l1,
+  input lq_mask_t         [       STORE_PIPES-1:0] load_queue_order_violation_s4,
+  input loss_snapshot_t                            load_queue_order_loss_c1,
+  input lq_mask_t                                  order_load_queue_hold_q,
+  input commit_limit_t                             load_queue_commit_limit_q,
+  input lq_head_t                                  load_queue_atomic_head_q,
+  input lq_mask_t                                  valid_q,
+  input lq_mask_t                                  performed_q,
+  input lq_mask_t                                  entry_allocate_a,
+  input lq_mask_t                                  entry_commit,
+  input lq_mask_t                                  entry_squash,
+  input lq_mask_t                                  entry_fence_perform,
+  input lq_mask_t                                  entry_sequencer_perform,
+  input lq_static_t       [LOAD_QUEUE_ENTRIES-1:0] static_q,
+  input park_e            [LOAD_QUEUE_ENTRIES-1:0] park_q
 );
 
   // ==========================================================================
@@ -162,6 +164,12 @@ module els_load_queue_checker
     atomic_irrevocable_q.valid |-> !entry_squash[atomic_irrevocable_q.load.index]);
 
   // The oldest squashed entry is registered one cycle after the kill
+  // An operation accepted in the kill cycle is already irrevocable
+  a_accepted_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_nonspec_request_q.valid && memory_nonspec_ready |->
+      !entry_squash[load_queue_head_q.index]);
+
   a_restore_after_squash :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (entry_squash != '0) |-> ##2 load_queue_restore_q.valid);

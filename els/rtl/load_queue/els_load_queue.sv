@@ -21,6 +21,10 @@ module els_load_queue
   input kill_t        core_kill,
   input irrevocable_t atomic_irrevocable_q,
 
+  // First acceptance of a sequencer operation
+  input nonspec_request_t atomic_nonspec_request_q,
+  input logic             memory_nonspec_ready,
+
   // Entry read in L1
   input  lq_t          [LOAD_PIPES-1:0] load_pipe_load_queue_index_l1,
   output load_static_t [LOAD_PIPES-1:0] load_queue_load_pipe_static_l1,
@@ -131,12 +135,23 @@ module els_load_queue
   // ==========================================================================
   // Every entry compares its ROB index with the kill. The sequencer's
   // irrevocable operation is left in place, and so is an entry that
-  // commits in the cycle of a flush.
+  // commits in the cycle of a flush. The irrevocable flop rises only after
+  // the first acceptance, so an acceptance in the kill cycle keeps the head
+  // entry too. The operation is the oldest entry from its start until it
+  // retires.
+  logic     accepting;
+  lq_mask_t entry_irrevocable;
+
+  assign accepting = atomic_nonspec_request_q.valid && memory_nonspec_ready;
+
   always_comb begin
     for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
+      entry_irrevocable[entry] =
+        (atomic_irrevocable_q.valid &&
+         (atomic_irrevocable_q.load.index == LOAD_INDEX_W'(entry))) ||
+        (accepting && (head_q.index == LOAD_INDEX_W'(entry)));
       entry_squash[entry] = valid_q[entry] && !entry_commit[entry] &&
-        rob_killed(static_q[entry].rob, core_kill) &&
-        !(atomic_irrevocable_q.valid && (atomic_irrevocable_q.load.index == LOAD_INDEX_W'(entry)));
+        !entry_irrevocable[entry] && rob_killed(static_q[entry].rob, core_kill);
     end
   end
 

@@ -180,6 +180,8 @@ module els_top
     .core_commit                    (core_els_commit_i),
     .core_kill                      (core_els_kill_i),
     .atomic_irrevocable_q           (atomic_irrevocable_q),
+    .atomic_nonspec_request_q       (atomic_nonspec_request_q),
+    .memory_nonspec_ready           (memory_els_nonspec_ready_i),
     .load_pipe_load_queue_index_l1  (load_pipe_load_queue_index_l1),
     .load_queue_load_pipe_static_l1 (load_queue_load_pipe_static_l1),
     .load_queue_load_pipe_slot_l1   (load_queue_load_pipe_slot_l1),
