@@ -100,7 +100,7 @@ module els_atomic
   // ==========================================================================
   state_e     state_q;
   operation_t operation_q;
-  logic       orphan_q;
+  logic       store_squashed_q;
   logic       reservation_valid_q;
   line_t      reservation_line_q;
 
@@ -199,9 +199,10 @@ module els_atomic
   assign first_accepted = (state_q == STATE_FIRST) & accepted;
   assign first_killed = rob_killed(operation_q.rob, core_kill);
 
-  // A kill before acceptance cancels. One in the cycle of acceptance is too
-  // late, because the memory side has the request: the access completes as
-  // an orphan that writes nothing back.
+  // A kill before acceptance cancels. One in the cycle of acceptance comes
+  // too late, because the memory side has the request: the operation goes
+  // on, and the load queue keeps its entry. The store queue squashes an AMO
+  // or SC entry in that cycle, so that entry is never released.
   assign cancel = (state_q == STATE_FIRST) & ~accepted & first_killed;
 
   assign response = memory_nonspec_response.valid
@@ -270,12 +271,9 @@ module els_atomic
     endcase
   end
 
-  // A word goes out in both halves, and the size picks the lanes. An orphan
-  // writes the old data back, so the line is unlocked unchanged.
+  // A word goes out in both halves, and the size picks the lanes
   always_comb begin
-    if (orphan_q) begin
-      amo_write_data = read_data_q;
-    end else if (amo_word) begin
+    if (amo_word) begin
       amo_write_data = {amo_new[31:0], amo_new[31:0]};
     end else begin
       amo_write_data = amo_new;
@@ -320,7 +318,7 @@ module els_atomic
           if (operation_q.operation == OPERATION_AMO && !response_fault) begin
             state_d = STATE_COMPUTE;
           end else begin
-            state_d = orphan_q ? STATE_IDLE : STATE_RESULT;
+            state_d = STATE_RESULT;
           end
         end
       end
@@ -332,7 +330,7 @@ module els_atomic
       end
       STATE_WRITE_WAIT: begin
         if (response) begin
-          state_d = orphan_q ? STATE_IDLE : STATE_RESULT;
+          state_d = STATE_RESULT;
         end
       end
       STATE_RESULT: begin
@@ -364,14 +362,14 @@ module els_atomic
     end
   end
 
-  // Accepted in the cycle of a kill that squashes it
+  // Store entry squashed by a kill in the cycle of the first acceptance
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      orphan_q <= 1'b0;
+      store_squashed_q <= 1'b0;
     end else if (start) begin
-      orphan_q <= 1'b0;
+      store_squashed_q <= 1'b0;
     end else if (first_accepted) begin
-      orphan_q <= first_killed;
+      store_squashed_q <= first_killed;
     end
   end
 
@@ -504,7 +502,7 @@ module els_atomic
     if (!rst_ni) begin
       irrevocable_valid_q <= 1'b0;
     end else if (first_accepted) begin
-      irrevocable_valid_q <= ~first_killed;
+      irrevocable_valid_q <= 1'b1;
     end else if (retire) begin
       irrevocable_valid_q <= 1'b0;
     end
@@ -539,11 +537,11 @@ module els_atomic
 
   assign release_d = (start & start_sc_fail)
                    | (first_accepted & ~first_killed & (operation_q.operation == OPERATION_SC))
-                   | (write_accepted & ~orphan_q);
+                   | (write_accepted & ~store_squashed_q);
 
-  assign amo_done = write_accepted & ~orphan_q;
+  assign amo_done = write_accepted;
   assign sc_failed = (start & start_sc_fail)
-                   | (response & (state_q == STATE_READ) & ~orphan_q
+                   | (response & (state_q == STATE_READ)
                       & (operation_q.operation == OPERATION_SC)
                       & ~memory_nonspec_response.fault & ~memory_nonspec_response.success);
 
@@ -568,7 +566,7 @@ module els_atomic
   logic                    hold_valid_q;
   logic [HOLD_COUNT_W-1:0] hold_count_q;
 
-  assign reservation_set = first_accepted & ~first_killed & (operation_q.operation == OPERATION_LR);
+  assign reservation_set = first_accepted & (operation_q.operation == OPERATION_LR);
 
   // A loss of the line in the cycle the LR is accepted may have come before
   // the read, so it leaves no reservation.
