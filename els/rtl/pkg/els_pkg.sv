@@ -640,20 +640,20 @@ package els_pkg;
   function automatic byte_mask_t size_mask(input size_e size, input logic [2:0] offset);
     byte_mask_t mask;
     unique case (size)
-      SIZE_BYTE: mask = 8'b0000_0001;
-      SIZE_HALF: mask = 8'b0000_0011;
-      SIZE_WORD: mask = 8'b0000_1111;
-      default:   mask = 8'b1111_1111;
+      SIZE_BYTE:   mask = 8'b0000_0001;
+      SIZE_HALF:   mask = 8'b0000_0011;
+      SIZE_WORD:   mask = 8'b0000_1111;
+      SIZE_DOUBLE: mask = 8'b1111_1111;
     endcase
     return mask << offset;
   endfunction
 
   function automatic logic misaligned(input size_e size, input logic [2:0] offset);
     unique case (size)
-      SIZE_BYTE: return 1'b0;
-      SIZE_HALF: return offset[0];
-      SIZE_WORD: return offset[1:0] != 2'b00;
-      default:   return offset != 3'b000;
+      SIZE_BYTE:   return 1'b0;
+      SIZE_HALF:   return offset[0];
+      SIZE_WORD:   return offset[1:0] != 2'b00;
+      SIZE_DOUBLE: return offset != 3'b000;
     endcase
   endfunction
 
