@@ -39,6 +39,7 @@ CHECKERS    := $(sort $(wildcard dv/checkers/*.sv))
 TESTBENCH   := -f dv/tb.f
 
 include $(TOOLS_DIR)/flow.mk
+include sw/regs.mk
 -include model/model.mk
 
 # ------------------------------------------------------------------------------
@@ -102,7 +103,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
 
-test:
+test: regs-check
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
