@@ -40,7 +40,7 @@ TESTBENCH   := -f dv/tb.f
 
 include $(TOOLS_DIR)/flow.mk
 include sw/regs.mk
--include model/model.mk
+include model/model.mk
 
 # ------------------------------------------------------------------------------
 # Lint waivers
