@@ -1,3 +1,4 @@
 +incdir+dv/tb
++incdir+dv/programs
 dv/tb/els_tb_pkg.sv
 dv/tb/els_tb.sv

@@ -118,6 +118,8 @@ module els_tb;
   longint unsigned    reset_release_cycle[HARTS];
   int unsigned        active_harts;
   int                 trace_hart;
+  els_trace_program   program_trace;
+  string              program_path;
 
   // per-hart monitors
   longint unsigned    hold_since[HARTS];
@@ -816,6 +818,10 @@ module els_tb;
         active_harts        = 1;
         knobs.shared_permille = 0;
       end
+      "program": begin
+        active_harts           = 1;
+        knobs.sc_fail_permille = 0;
+      end
       default: begin
         if (!directed_test(name)) els_fail($sformatf("unknown test %s", name));
         directed_knobs(name);
@@ -853,6 +859,17 @@ module els_tb;
       if (hart >= int'(active_harts)) core[hart].source.idle = 1'b1;
     end
     configure_cores(test_name);
+
+    // A program replays one hart's trace from the reference simulator
+    if (test_name == "program") begin
+      if (!$value$plusargs("program=%s", program_path)) program_path = "";
+      program_trace = new(program_path);
+      core[0].source.scripted = 1'b1;
+      if (program_trace.read()) begin
+        program_trace.preload(memory.memory);
+        program_trace.feed(core[0].source);
+      end
+    end
 
     $display("TEST %s seed %0d cycles %0d: width %0d, ROB %0d, queues %0d/%0d, pipes %0d/%0d/%0d, harts %0d",
              test_name, seed, cycle_limit, WIDTH, ROB_ENTRIES, LOAD_QUEUE_ENTRIES,
@@ -892,6 +909,10 @@ module els_tb;
                   $sformatf("hart %0d: %0d register reads after %0d resets", hart,
                             csr_reads[hart], core[hart].resets));
         end
+      end
+      "program": begin
+        quiesce(int'(cycle_limit));
+        program_trace.check(core[0], memory.memory);
       end
       default: begin
         run_directed(test_name);

@@ -12,5 +12,6 @@ package els_tb_pkg;
   `include "els_memory.svh"
   `include "els_reference.svh"
   `include "els_core.svh"
+  `include "els_trace_program.svh"
 
 endpackage : els_tb_pkg
