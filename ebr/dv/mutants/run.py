@@ -114,7 +114,7 @@ def apply_row(tree, row):
     return None
 
 
-def run_tests(tree, folder, lines, options):
+def run_tests(tree, folder, lines, options, jobs=1):
     folder.mkdir(parents=True, exist_ok=True)
     regression = folder / "regression.list"
     regression.write_text("\n".join(lines) + "\n")
@@ -125,7 +125,7 @@ def run_tests(tree, folder, lines, options):
     command = ["make", "-C", str(tree), "test", f"TOOLS_DIR={TOOLS_DIR}",
                f"REGRESSION={regression.resolve()}",
                f"BUILD_DIR={(folder / 'build').resolve()}", f"TEST_RESULTS={results.resolve()}",
-               "VERILATOR_LINES=none", "JOBS=1", "PROGRAMS=", "FORMAL_SIM_SEEDS=", f"TEST_TIMEOUT={options.timeout}"]
+               "VERILATOR_LINES=none", f"JOBS={jobs}", "PROGRAMS=", "FORMAL_SIM_SEEDS=", f"TEST_TIMEOUT={options.timeout}"]
     with open(folder / "make.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     if not results.exists():
@@ -182,7 +182,7 @@ def main():
 
     # The unchanged tree must pass every test used, or a kill means nothing
     needed = sorted({line for _, lines in runnable for line in lines})
-    baseline = run_tests(Path.cwd(), build_dir / "baseline", needed, options)
+    baseline = run_tests(Path.cwd(), build_dir / "baseline", needed, options, options.jobs)
     if any(outcome != "pass" for outcome in baseline):
         print(f"baseline fails, see {build_dir / 'baseline'}")
         print("0 killed, 0 survived")
