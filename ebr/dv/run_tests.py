@@ -5,6 +5,8 @@
 
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import os
 import re
 import signal
@@ -91,19 +93,27 @@ def pick_lines(lines, mode):
 # Process control
 # ------------------------------------------------------------------------------
 class Slots:
-    """Job slots shared by every step. A compile takes all of them, because
-    the compiler runs as many jobs of its own."""
+    """Job slots shared by every step, handed out strictly in the order of
+    priority and then of request. A compile takes as many slots as it runs
+    jobs, and asks first, because its simulator's lines wait for it."""
 
     def __init__(self, count):
         self.count = count
         self.free = count
+        self.waiting = []
+        self.sequence = itertools.count()
         self.condition = threading.Condition()
 
-    def take(self, count):
+    def take(self, count, priority=1):
         count = min(count, self.count)
         with self.condition:
-            self.condition.wait_for(lambda: self.free >= count)
+            ticket = (priority, next(self.sequence))
+            heapq.heappush(self.waiting, ticket)
+            self.condition.wait_for(
+                lambda: self.waiting[0] == ticket and self.free >= count)
+            heapq.heappop(self.waiting)
             self.free -= count
+            self.condition.notify_all()
         return count
 
     def give(self, count):
@@ -151,6 +161,7 @@ class Simulator:
             "top": top,
             "dut": self.options.dut,
             "build": build,
+            "jobs": self.compile_jobs(top),
             "plusargs": "",
         }
         if line is not None:
@@ -159,6 +170,13 @@ class Simulator:
                                   f"+cycles={line.cycles} {line.extra} {self.options.plusargs}")
         return fields
 
+    # Builds compile side by side, because each spends a long time in a
+    # single-threaded step. A top-level build gets half of the jobs and a unit
+    # testbench a quarter.
+    def compile_jobs(self, top):
+        share = 2 if top == self.options.top else 4
+        return max(1, self.options.jobs // share)
+
     def prepare(self, build, top):
         folder = self.folder(build, top)
         (folder / "logs").mkdir(parents=True, exist_ok=True)
@@ -166,7 +184,8 @@ class Simulator:
             if not template:
                 continue
             log_path = folder / f"{step}.log"
-            taken = self.options.slots.take(self.options.jobs if step == "compile" else 1)
+            taken = self.options.slots.take(
+                self.compile_jobs(top) if step == "compile" else 1, priority=0)
             try:
                 status = run_command(template.format(**self.fields(build, top)), log_path,
                                      self.options.build_timeout)
@@ -277,24 +296,36 @@ def main():
         first = groups[(simulator, build, top)][0]
         return (simulator, build, top), None, simulator.run_line(first)
 
-    remaining = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for future in concurrent.futures.as_completed(
-                [pool.submit(first_phase, *key) for key in groups]):
-            key, problem, outcome = future.result()
+    # The lines of a group start as soon as its first line ends, the longest
+    # first. The slots limit what runs, so every line may have a thread.
+    lock = threading.Lock()
+    pending = set()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs) + len(groups)) as pool:
+        def run_rest(simulator, line):
+            outcome = simulator.run_line(line)
+            with lock:
+                record(simulator, line, *outcome)
+
+        def run_group(key):
             simulator = key[0]
             group = groups[key]
-            if problem:
-                for line in group:
-                    record(simulator, line, "build", problem, "-", 0)
-                continue
-            record(simulator, group[0], *outcome)
-            remaining += [(simulator, line) for line in group[1:]]
+            _, problem, outcome = first_phase(*key)
+            with lock:
+                if problem:
+                    for line in group:
+                        record(simulator, line, "build", problem, "-", 0)
+                    return
+                record(simulator, group[0], *outcome)
+                for line in sorted(group[1:], key=lambda line: -int(line.cycles)):
+                    pending.add(pool.submit(run_rest, simulator, line))
 
-        futures = {pool.submit(simulator.run_line, line): (simulator, line)
-                   for simulator, line in remaining}
-        for future in concurrent.futures.as_completed(futures):
-            record(*futures[future], *future.result())
+        # Top-level builds ask for their slots before unit testbenches
+        order = sorted(groups, key=lambda key: key[2] != options.top)
+        starts = [pool.submit(run_group, key) for key in order]
+        concurrent.futures.wait(starts)
+        concurrent.futures.wait(pending)
+        for future in starts + list(pending):
+            future.result()
 
     if options.results:
         with open(options.results, "w") as table:
