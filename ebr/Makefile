@@ -13,8 +13,10 @@ BUILDS           ?= large small
 TOP              ?= ebr_top
 TB_TOP           ?= ebr_tb
 REGRESSION       ?= dv/tests/regression.list
+REGRESS_LIST     ?= dv/tests/regress.list
 JOBS             ?= $(shell nproc)
 TEST_TIMEOUT     ?= 900
+REGRESS_TIMEOUT  ?= 3600
 TEST_PLUSARGS    ?=
 TEST_RESULTS     ?=
 VERILATOR_LINES  ?= first
@@ -62,10 +64,11 @@ SLANG_FLAGS       += -Wno-useless-cast
 # Lint and style warnings are the lint target's job, so the testbench build
 # stops only on warnings that change what is simulated. The model is built at
 # -O1, except the slow-path code (constructors and initial setup), which runs
-# once and is built at -O0 to save compile time.
+# once and is built at -O0 to save compile time. The runner gives each build
+# its share of the jobs.
 VERILATOR_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
-                     --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+                     --x-assign unique --x-initial unique --build-jobs {jobs} \
                      --output-split 20000 --output-groups $(VERILATOR_GROUPS) \
                      -MAKEFLAGS "$(VERILATOR_OPT)" \
                      --top-module {top} -Mdir {dir} -o simulation \
@@ -76,13 +79,14 @@ VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: help lint lint-format format elab test mutants
+.PHONY: help lint lint-format format elab test regress mutants
 
 help:
 	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
 	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator, a subset on Verilator"
+	@echo "make regress  long random lines on the simulator, outside CI"
 	@echo "make mutants  mutant rows whose unit tests run in CI"
 	@echo "make synth    synthesis and timing of the large build"
 	@echo "make pnr      layout at both corners, equivalence and gate-level runs"
@@ -122,6 +126,8 @@ $(ISS_OBJECT): $(ISS_SOURCES)
 	$(CC) -O2 -c $< -o $@
 endif
 
+# The Verilator lines use the coverage build, so that make coverage finds
+# every build done and compiles nothing again.
 test: regs-check formal-sim $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
@@ -130,8 +136,18 @@ test: regs-check formal-sim $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
 	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
 	  --run '$(SIM_RUN)' --lines all \
-	  --simulator verilator --check '' --compile '$(VERILATOR_COMPILE)' \
-	  --run '$(VERILATOR_RUN)' --lines $(VERILATOR_LINES)
+	  --simulator verilator --check '' --compile '$(COVERAGE_COMPILE)' \
+	  --run '$(COVERAGE_RUN)' --lines $(VERILATOR_LINES)
+
+# Long random lines, outside CI
+regress: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
+	$(PYTHON) dv/run_tests.py --list $(REGRESS_LIST) --build-dir $(BUILD_DIR)/regress \
+	  --jobs $(JOBS) --timeout $(REGRESS_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
+	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  --results $(BUILD_DIR)/regress/results.tsv \
+	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
+	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
+	  --run '$(SIM_RUN)' --lines all
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \

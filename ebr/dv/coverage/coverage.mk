@@ -23,13 +23,14 @@ COVERAGE_RUN     = $(VERILATOR_RUN) \
 # ------------------------------------------------------------------------------
 .PHONY: coverage
 
+# The runs use the Verilator builds of make test, which are compiled with
+# coverage on, and write their data beside them.
 coverage: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
-	rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/results.tsv \
-	  $(COVERAGE_DIR)/merged_*.dat
+	rm -rf $(COVERAGE_DIR)
 	mkdir -p $(COVERAGE_DIR)
-	find $(COVERAGE_DIR) -name 'coverage_*.dat' -delete
+	find $(BUILD_DIR)/verilator -name 'coverage_*.dat' -delete 2>/dev/null || true
 	status=0; \
-	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(COVERAGE_DIR) \
+	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
 	  --results $(COVERAGE_DIR)/results.tsv \
@@ -37,7 +38,8 @@ coverage: $(ISS_OBJECT) $(if $(PROGRAMS),programs)
 	  --simulator verilator --check '' --compile '$(COVERAGE_COMPILE)' \
 	  --run '$(COVERAGE_RUN)' --lines $(COVERAGE_LINES) || status=1; \
 	$(PYTHON) dv/coverage/report.py --results $(COVERAGE_DIR)/results.tsv \
-	  --build-dir $(COVERAGE_DIR) --unit-dir dv/unit --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --build-dir $(BUILD_DIR) --output $(COVERAGE_DIR) --unit-dir dv/unit \
+	  --exclusions $(COVERAGE_EXCLUSIONS) \
 	  $(foreach build,$(BUILDS),--file-list $(build)=rtl/$(build).f) \
 	  --goal $(COVERAGE_GOAL) || status=1; \
 	exit $$status

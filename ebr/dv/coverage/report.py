@@ -193,7 +193,7 @@ def merge_and_report(files, output, label):
 
 
 def check_build(build, file_list, runs, options, problems):
-    output = Path(options.build_dir)
+    output = Path(options.output)
     print(f"\n== Build {build} ==")
     top_runs = runs["top"]
     unit_runs = runs["unit"]
@@ -293,7 +293,10 @@ def check_points(points, builds, options, problems):
 def main():
     parser = argparse.ArgumentParser(description="Merge and check RTL coverage per build.")
     parser.add_argument("--results", required=True)
-    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--build-dir", required=True,
+                        help="folder of the simulator builds and their data")
+    parser.add_argument("--output", default=None,
+                        help="folder of the merged data and reports")
     parser.add_argument("--unit-dir", default="dv/unit")
     parser.add_argument("--rtl-dir", default="rtl")
     parser.add_argument("--checker-dir", default="dv/checkers")
@@ -303,6 +306,8 @@ def main():
     parser.add_argument("--plan-instance", default="u_cover_points")
     parser.add_argument("--goal", type=float, default=90.0)
     options = parser.parse_args()
+    if options.output is None:
+        options.output = options.build_dir
 
     file_lists = dict(item.split("=", 1) for item in options.file_list)
     builds = list(file_lists)
