@@ -33,7 +33,7 @@ type
   line_pick_t  : 0..2;
   version_t    : 0..VERSION_MAX;
   loss_count_t : 0..LOSS_LIMIT;
-  wait_t       : 0..2;
+  wait_t       : 0..1;
   test_t       : 0..TEST_COUNT-1;
 
   kind_t     : enum { NO_KIND, LOAD, STORE, FENCE };
@@ -511,9 +511,9 @@ rule "cycle"
    (response = MISS -> !(present[load_queue[load_l2.slot].line] &
                          loss != load_queue[load_l2.slot].line))) &
 
-  -- Kill one or two cycles after the replay left
-  (!kill_now | (replay_raised.valid & replay_raised.wait >= 1)) &
-  (kill_now | !replay_raised.valid | replay_raised.wait < 2)
+  -- Kill one or two cycles after the cycle in which the replay left
+  (!kill_now | replay_raised.valid) &
+  (kill_now | !replay_raised.valid | replay_raised.wait < 1)
 ==>
 var l1          : stage_t;
     l2          : stage_t;

@@ -31,6 +31,9 @@ $(MODEL_DIR)/%.c: model/%.m | model-tool
 $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
 
+# Keep the generated C between runs
+.SECONDARY: $(addsuffix .c,$(MODEL_CHECKERS))
+
 # A run passes only when the checker ends by itself, reports no error (a
 # deadlock counts as one) and prints its state count.
 model: $(MODEL_CHECKERS)
@@ -38,14 +41,14 @@ model: $(MODEL_CHECKERS)
 	for checker in $(MODEL_CHECKERS); do \
 	  name=$$(basename $$checker); \
 	  start=$$(date +%s); \
-	  timeout $(MODEL_TIMEOUT) $$checker > $$checker.log 2>&1; \
+	  ( TIMEFORMAT=%U; time timeout $(MODEL_TIMEOUT) $$checker > $$checker.log 2>&1 ) 2> $$checker.cpu; \
 	  code=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
-	  states=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$checker.log); \
+	  states=$$(grep -oE '[0-9]+ states, [0-9]+ rules fired' $$checker.log); \
 	  if [ $$code -eq 0 ] && grep -q 'No error found' $$checker.log && [ -n "$$states" ]; then \
-	    echo "model: $$name passed,$$states (wall $${seconds} s)"; \
+	    echo "model: $$name passed, $$states, wall $$seconds s, cpu $$(cat $$checker.cpu) s"; \
 	  else \
-	    echo "model: $$name FAILED (exit $$code after $${seconds} s), see $$checker.log"; \
+	    echo "model: $$name FAILED (exit $$code after $$seconds s), see $$checker.log"; \
 	    grep -m 3 -E 'error|deadlock|Assertion|invariant' $$checker.log; \
 	    status=1; \
 	  fi; \
