@@ -160,7 +160,9 @@ fence, so its row shows only that the check is reached.
 One rule is one clock cycle. Its parameters are the inputs of the cycle:
 the load and the store the core issues, the memory side's response to the
 load in L2 (hit, miss or TLB miss), a line loss, a fill, a TLB refill and
-the core's kill for a raised replay. The table lists the state.
+the core's kill for a raised replay. The issue inputs are registered, so
+a load issued in one cycle is in L1 in the next, and a store in S1 alike.
+The table lists the state.
 
 ====================== =================================================================================
 State                  Contents
