@@ -70,7 +70,7 @@ VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: help lint lint-format format elab test
+.PHONY: help lint lint-format format elab test mutants
 
 help:
 	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
@@ -78,6 +78,7 @@ help:
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make model    the two ordering models, outside CI"
+	@echo "make mutants  mutant rows, each against its own test"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS) formal)
@@ -113,3 +114,11 @@ test: regs-check
 	  --run '$(SIM_RUN)' --lines all \
 	  --simulator verilator --check '' --compile '$(VERILATOR_COMPILE)' \
 	  --run '$(VERILATOR_RUN)' --lines $(VERILATOR_LINES)
+
+# ------------------------------------------------------------------------------
+# Mutants
+# ------------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
+	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants \
+	  --tools-dir $(TOOLS_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
