@@ -100,7 +100,6 @@ module els_atomic
   // ==========================================================================
   state_e     state_q;
   operation_t operation_q;
-  logic       store_squashed_q;
   logic       reservation_valid_q;
   line_t      reservation_line_q;
 
@@ -201,8 +200,7 @@ module els_atomic
 
   // A kill before acceptance cancels. One in the cycle of acceptance comes
   // too late, because the memory side has the request: the operation goes
-  // on, and the load queue keeps its entry. The store queue squashes an AMO
-  // or SC entry in that cycle, so that entry is never released.
+  // on, and both queues must keep its entries through that kill.
   assign cancel = (state_q == STATE_FIRST) & ~accepted & first_killed;
 
   assign response = memory_nonspec_response.valid
@@ -362,17 +360,6 @@ module els_atomic
     end
   end
 
-  // Store entry squashed by a kill in the cycle of the first acceptance
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_squashed_q <= 1'b0;
-    end else if (start) begin
-      store_squashed_q <= 1'b0;
-    end else if (first_accepted) begin
-      store_squashed_q <= first_killed;
-    end
-  end
-
   // ==========================================================================
   // Request
   // ==========================================================================
@@ -513,7 +500,7 @@ module els_atomic
     if (!rst_ni) begin
       irrevocable_store_q <= 1'b0;
     end else if (first_accepted) begin
-      irrevocable_store_q <= ~first_killed & (operation_q.operation == OPERATION_AMO
+      irrevocable_store_q <= (operation_q.operation == OPERATION_AMO
                                              | operation_q.operation == OPERATION_SC);
     end else if (atomic_store_queue_release_q || retire) begin
       irrevocable_store_q <= 1'b0;
@@ -536,8 +523,8 @@ module els_atomic
   logic sc_failed;
 
   assign release_d = (start & start_sc_fail)
-                   | (first_accepted & ~first_killed & (operation_q.operation == OPERATION_SC))
-                   | (write_accepted & ~store_squashed_q);
+                   | (first_accepted & (operation_q.operation == OPERATION_SC))
+                   | write_accepted;
 
   assign amo_done = write_accepted;
   assign sc_failed = (start & start_sc_fail)
