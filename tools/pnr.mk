@@ -5,19 +5,33 @@
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-PNR_BUILD        ?= layout
-PNR_CONFIG       ?= syn/config.mk
-PNR_SDC          ?= syn/ebr_top.sdc
-PNR_CORES        ?= 3
-PNR_DIR          ?= $(abspath $(BUILD_DIR))/pnr
-PNR_EQUIV_BUDGET ?= 3600
+# The block's Makefile names its build, constraints, macros, the modules that
+# stay cells of their own, and the packages and reset testbench of the gate
+# runs.
+PNR_BUILD         ?= large
+PNR_CONFIG        ?= syn/config.mk
+PNR_SDC           ?= syn/$(TOP).sdc
+PNR_CORES         ?= 3
+PNR_DIR           ?= $(abspath $(BUILD_DIR))/pnr
+PNR_EQUIV_BUDGET  ?= 3600
+PNR_MACROS        ?=
+PNR_KEEP_MODULES  ?=
+PNR_CLOCKS        ?= clk_i
+PNR_RESET         ?= rst_ni
 
-GATE_BUILD       ?= large
-GATE_TEST        ?= measure_recovery
-GATE_SEED        ?= 601
-GATE_CYCLES      ?= 20000
-GATE_PLUSARGS    ?= +ebr_early_model
-GATE_TIMEOUT     ?= 3600
+GATE_BUILD        ?= $(PNR_BUILD)
+GATE_PACKAGES     ?=
+GATE_MACRO_MODELS ?=
+GATE_RESET_TB     ?=
+GATE_RESET_TOP    ?= $(basename $(notdir $(GATE_RESET_TB)))
+GATE_TEST         ?=
+GATE_SEED         ?= 1
+GATE_CYCLES       ?= 10000
+GATE_PLUSARGS     ?=
+GATE_TIMEOUT      ?= 3600
+
+comma             := ,
+space             := $(subst ,, )
 
 # ------------------------------------------------------------------------------
 # Libraries
@@ -30,9 +44,7 @@ PNR_CELL_LIBS    := $(PNR_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                     $(PNR_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                     $(PNR_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                     $(PNR_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-PNR_MACRO_LIBS   := $(PNR_LIB_DIR)/fakeregfile_32x46.lib \
-                    $(PNR_LIB_DIR)/fakeram7_256x32.lib
-PNR_MACROS       := fakeregfile_32x46 fakeram7_256x32
+PNR_MACRO_LIBS   := $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 CELL_MODEL_DIR   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS      := $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) \
                     $(CELL_MODEL_DIR)/empty.v
@@ -40,30 +52,39 @@ CELL_MODELS      := $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) \
 # ------------------------------------------------------------------------------
 # Commands
 # ------------------------------------------------------------------------------
-# The same cell choices as synth.tcl: no fractional drives, scan flops or clock
-# gates, registers in their own polarity for the equivalence check.
-GATESYN_FLAGS    := --top $(TOP) --threads $(PNR_CORES) --same-polarity \
-                    --reset rst_ni --ignore-assertions \
+# The same goal and cell choices as synth.tcl: built for speed, with no
+# fractional drives, scan flops or clock gates, and registers in their own
+# polarity for the equivalence check.
+GATESYN_CELLS    := --threads $(PNR_CORES) --goal speed --same-polarity \
+                    --reset $(PNR_RESET) --ignore-assertions \
                     --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
                     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
                     --dont-use 'SDF*' --dont-use 'ICG*' \
                     $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))
+GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS)
 
-PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+# Two settings of laypnr itself. The virtual clock of the ports follows the
+# arrival of the real clock at the registers (align_virtual_clocks -follow),
+# so that port budgets count from the neighbours' clock pins. The clock tree
+# is built with a limit on skew, without which a tree of 55,000 sinks came out
+# 6 to 14 levels deep, with 313 ps of skew and hold misses at most registers.
+PNR_CTS_MAX_SKEW ?= 60
+PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PNR_ALIGN_VIRTUAL_CLOCKS=1 \
                     $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                     WORK_HOME=$(PNR_DIR)/flow \
                     OPENROAD_EXE=$(shell command -v laypnr) \
                     SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP).v \
-                    NUM_CORES=$(PNR_CORES)
+                    NUM_CORES=$(PNR_CORES) \
+                    CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CTS_MAX_SKEW)' \
+                    $(if $(PNR_KEEP_MODULES),OPENROAD_HIERARCHICAL=1)
 
 PNR_RESULTS      := $(PNR_DIR)/flow/results/asap7/$(TOP)/base
 PNR_REPORTS      := $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
 
 GATE_NETLIST     := $(PNR_DIR)/gate/$(TOP).v
 GATE_RTL         := $(shell sed -e 's://.*::' rtl/$(GATE_BUILD).f)
-GATE_SOURCES     := rtl/config/$(GATE_BUILD)/ebr_config_pkg.sv rtl/pkg/ebr_pkg.sv \
-                    $(GATE_NETLIST) $(MACRO_MODELS_large) $(CELL_MODELS)
+GATE_SOURCES     := $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_MACRO_MODELS) $(CELL_MODELS)
 GATE_SIM         := poppy sim -nospecify --threads 1 --build-threads $(PNR_CORES)
 
 # ------------------------------------------------------------------------------
@@ -74,16 +95,28 @@ GATE_SIM         := poppy sim -nospecify --threads 1 --build-threads $(PNR_CORES
 
 pnr: pnr-check pnr-equiv gate
 
-# Netlist of the layout build, with the stages that guide the proof
+# Netlist of the build, with the stages that guide the proof. Modules kept as
+# cells are black boxes of the top's run, so that the stages hold them as the
+# reference does, and each is built alone and added to the netlist. The flow
+# then keeps the hierarchy, and the routed netlist still holds them.
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/synth
 	mkdir -p $(PNR_DIR)/synth
 	set -o pipefail; \
-	gatesyn $(GATESYN_FLAGS) --sdc $(PNR_SDC) --stages $(PNR_DIR)/synth/stages \
-	  --stat $(PNR_DIR)/synth/cells.rpt -o $(PNR_DIR)/synth/$(TOP).v \
+	gatesyn $(GATESYN_FLAGS) $(addprefix --blackbox ,$(PNR_KEEP_MODULES)) \
+	  --sdc $(PNR_SDC) --stages $(PNR_DIR)/synth/stages \
+	  --stat $(PNR_DIR)/synth/cells.rpt -o $(PNR_DIR)/synth/$(TOP)_top.v \
 	  -f rtl/$(PNR_BUILD).f 2>&1 | tee $(PNR_DIR)/synth/synth.log
-	@test -s $(PNR_DIR)/synth/$(TOP).v || { echo "pnr: no netlist"; exit 1; }
+	set -o pipefail; \
+	for module in $(PNR_KEEP_MODULES); do \
+	  gatesyn --top $$module $(GATESYN_CELLS) --stat $(PNR_DIR)/synth/cells_$$module.rpt \
+	    -o $(PNR_DIR)/synth/$$module.v -f rtl/$(PNR_BUILD).f 2>&1 | \
+	    tee $(PNR_DIR)/synth/synth_$$module.log || exit 1; \
+	done
+	@test -s $(PNR_DIR)/synth/$(TOP)_top.v || { echo "pnr: no netlist"; exit 1; }
+	cat $(PNR_DIR)/synth/$(TOP)_top.v $(addprefix $(PNR_DIR)/synth/,$(addsuffix .v,$(PNR_KEEP_MODULES))) \
+	  > $(PNR_DIR)/synth/$(TOP).v
 
 # Both corners from the one configuration; every stage is redone
 pnr-layout: pnr-synth
@@ -97,43 +130,72 @@ pnr-check: pnr-layout
 	  $(PNR_REPORTS)/6_signoff.rpt $(PNR_REPORTS)/5_route_drc.rpt
 
 # The checker refuses inputs in its working folder and paths through links,
-# so it runs in the real folder with its inputs one level below. The job
-# with the control rule decides the target. The second job, without the rule
-# on pulses at clears and clocks, only reports whether the logic is equal
-# while the first one stops at the reset synchronizer.
+# so each job runs in the real path of its folder with its inputs one level
+# below. Modules kept as cells are black boxes of the top's job, compared at
+# their pins like the macros, and each is proved alone in a job of its own
+# against its own text. Every job keeps the control rule on.
+define equiv_job
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files:"; \
+  for lib in $(notdir $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)); do echo "  - 'in/$$lib'"; done; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: [$(subst $(space),$(comma) ,$(foreach clock,$(PNR_CLOCKS),'$(clock)'))]"; \
+  $(if $(2),echo "hints: ['in/stages']";) \
+  echo "budget_wall_s: $(3)"; \
+  echo "threads: $(PNR_CORES)"; \
+  echo "report_json: 'equiv.json'"; \
+}
+endef
+
+# Prints the netlist without the named modules, or with those alone
+netlist_without = awk -v names="$(1)" 'BEGIN { split(names, list, " "); \
+  for (i in list) drop[list[i]] = 1 } /^module / { name = $$2; sub(/\(.*/, "", name); \
+  skip = (name in drop) } !skip { print } /^endmodule/ { skip = 0 }'
+netlist_with    = awk -v names="$(1)" 'BEGIN { split(names, list, " "); \
+  for (i in list) keep[list[i]] = 1 } /^module / { name = $$2; sub(/\(.*/, "", name); \
+  print_on = (name in keep) } print_on { print } /^endmodule/ { print_on = 0 }'
+
 pnr-equiv: pnr-layout
 	rm -rf $(PNR_DIR)/equiv
-	mkdir -p $(PNR_DIR)/equiv/in
-	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/equiv/in/$(TOP)_routed.v
-	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/in/stages
-	cp $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS) $(PNR_DIR)/equiv/in/
+	mkdir -p $(PNR_DIR)/equiv/$(TOP)/in $(addsuffix /in,$(addprefix $(PNR_DIR)/equiv/,$(PNR_KEEP_MODULES)))
+	$(call netlist_without,$(PNR_KEEP_MODULES)) $(PNR_RESULTS)/6_final.v \
+	  > $(PNR_DIR)/equiv/$(TOP)/in/netlist.v
+	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/$(TOP)/in/stages
 	gatesyn ref --top $(TOP) --ignore-assertions \
 	  $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
-	  --findings $(PNR_DIR)/equiv/in/ref.findings \
-	  -o $(PNR_DIR)/equiv/in/ref.v -f rtl/$(PNR_BUILD).f
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/$(TOP)_routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
-	  echo "liberty_files:"; \
-	  for lib in $(notdir $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)); do echo "  - 'in/$$lib'"; done; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(PNR_EQUIV_BUDGET)"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "report_json: 'equiv.json'"; \
-	} > $(PNR_DIR)/equiv/job.yaml
-	{ sed -e 's/equiv.json/equiv_no_control_rule.json/' $(PNR_DIR)/equiv/job.yaml; \
-	  echo "control_rule: off"; } > $(PNR_DIR)/equiv/job_no_control_rule.yaml
-	cd $$(realpath $(PNR_DIR)/equiv) && set -o pipefail; \
-	  eqcheck --config job.yaml 2>&1 | tee equiv.log; full=$$?; \
-	  eqcheck --config job_no_control_rule.yaml 2>&1 | tee equiv_no_control_rule.log; \
-	  echo "pnr-equiv: exit $$full with the control rule, $$? without it"; \
-	  exit $$full
+	  $(addprefix --blackbox ,$(PNR_KEEP_MODULES)) \
+	  --findings $(PNR_DIR)/equiv/$(TOP)/in/ref.findings \
+	  -o $(PNR_DIR)/equiv/$(TOP)/in/ref.v -f rtl/$(PNR_BUILD).f
+	$(call equiv_job,$(TOP),stages,$(PNR_EQUIV_BUDGET)) > $(PNR_DIR)/equiv/$(TOP)/job.yaml
+	for module in $(PNR_KEEP_MODULES); do \
+	  $(call netlist_with,$$module) $(PNR_RESULTS)/6_final.v \
+	    > $(PNR_DIR)/equiv/$$module/in/netlist.v; \
+	  grep -q "^module $$module\b" $(PNR_DIR)/equiv/$$module/in/netlist.v || \
+	    { echo "pnr-equiv: the routed netlist has no module $$module"; exit 1; }; \
+	  gatesyn ref --top $$module --ignore-assertions \
+	    $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+	    --findings $(PNR_DIR)/equiv/$$module/in/ref.findings \
+	    -o $(PNR_DIR)/equiv/$$module/in/ref.v -f rtl/$(PNR_BUILD).f || exit 1; \
+	  $(call equiv_job,$$module,,600) > $(PNR_DIR)/equiv/$$module/job.yaml; \
+	done
+	for job in $(PNR_KEEP_MODULES) $(TOP); do \
+	  cp $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS) $(PNR_DIR)/equiv/$$job/in/; \
+	done
+	status=0; \
+	for job in $(PNR_KEEP_MODULES) $(TOP); do \
+	  ( cd $$(realpath $(PNR_DIR)/equiv/$$job) && \
+	    eqcheck --config job.yaml > equiv.log 2>&1 ); result=$$?; \
+	  grep -h 'Verdict' $(PNR_DIR)/equiv/$$job/equiv.log; \
+	  echo "pnr-equiv: $$job exit $$result"; \
+	  test $$result -eq 0 || status=1; \
+	done; \
+	exit $$status
 
 # ------------------------------------------------------------------------------
 # Gate level
@@ -160,6 +222,6 @@ gate-test: gate-netlist
 
 gate-reset: gate-netlist
 	set -o pipefail; \
-	timeout $(GATE_TIMEOUT) $(GATE_SIM) $(GATE_SOURCES) dv/gate/ebr_gate_reset_tb.sv \
-	  --top ebr_gate_reset_tb --cache $(PNR_DIR)/gate/cache_reset \
+	timeout $(GATE_TIMEOUT) $(GATE_SIM) $(GATE_SOURCES) $(GATE_RESET_TB) \
+	  --top $(GATE_RESET_TOP) --cache $(PNR_DIR)/gate/cache_reset \
 	  2>&1 | tee $(PNR_DIR)/gate/reset.log
