@@ -40,6 +40,22 @@ ISS_DEFINES := $(if $(ISS_SOURCES),+define+EBR_FETCH_ISS)
 CHECKERS    := $(ISS_DEFINES) $(sort $(wildcard dv/checkers/*.sv))
 TESTBENCH   := -f dv/tb.f
 
+# ------------------------------------------------------------------------------
+# Layout and gate-level settings
+# ------------------------------------------------------------------------------
+PNR_BUILD         := large
+PNR_MACROS        := fakeregfile_32x46 fakeram7_256x32
+PNR_KEEP_MODULES  := ebr_reset_sync
+GATE_PACKAGES      = rtl/config/$(GATE_BUILD)/ebr_config_pkg.sv rtl/pkg/ebr_pkg.sv
+GATE_MACRO_MODELS  = $(MACRO_MODELS_large)
+GATE_RESET_TB     := dv/gate/ebr_gate_reset_tb.sv
+
+# A regression line with walks, early recoveries and trap flushes
+GATE_TEST         ?= csr_traffic
+GATE_SEED         ?= 839
+GATE_CYCLES       ?= 100000
+GATE_PLUSARGS     ?= +ebr_early_model
+
 include $(TOOLS_DIR)/flow.mk
 include formal/formal.mk
 include $(TOOLS_DIR)/synth.mk

@@ -1,5 +1,5 @@
 # ==============================================================================
-# config.mk : placement and routing of the layout build
+# config.mk : placement and routing of the large build
 # ==============================================================================
 
 LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))

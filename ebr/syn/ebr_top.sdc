@@ -10,6 +10,13 @@ set clock_period          2780
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# Ports are timed against the registers of the neighbouring units, which hang
+# on the same core clock tree. Their clock is a virtual one, which the router
+# gives the arrival of clk_i at the registers of this block as its latency, so
+# that a port budget counts from the neighbour's clock pin and not from the
+# root of the tree.
+create_clock -name clk_port -period $clock_period
+
 # ------------------------------------------------------------------------------
 # Port budgets
 # ------------------------------------------------------------------------------
@@ -34,10 +41,10 @@ set output_load           2.0
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 
-set_input_delay  -clock clk_i -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk_i -min $input_delay_min  $data_inputs
-set_output_delay -clock clk_i -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_i -min $output_delay_min [all_outputs]
+set_input_delay  -clock clk_port -max $input_delay_max  $data_inputs
+set_input_delay  -clock clk_port -min $input_delay_min  $data_inputs
+set_output_delay -clock clk_port -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_port -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell $input_driver -pin Y $data_inputs
 set_load $output_load [all_outputs]
@@ -48,8 +55,8 @@ set_load $output_load [all_outputs]
 # rst_ni is asynchronous and reaches only the clear pins of the reset
 # synchronizer, so its path is cut. It still gets port delays like the data
 # inputs, so that every port carries a minimum and a maximum delay.
-set_input_delay  -clock clk_i -max $input_delay_max [get_ports rst_ni]
-set_input_delay  -clock clk_i -min $input_delay_min [get_ports rst_ni]
+set_input_delay  -clock clk_port -max $input_delay_max [get_ports rst_ni]
+set_input_delay  -clock clk_port -min $input_delay_min [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset drives the clear pin of every flop, and that net has

@@ -7,9 +7,15 @@ set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 # ------------------------------------------------------------------------------
 # Slack per corner
 # ------------------------------------------------------------------------------
+set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
+close [open $paths_file w]
 foreach corner $::env(CORNERS) {
   puts $report [format "%-10s %-6s %12.2f" setup $corner [worst_slack -max -corner $corner]]
   puts $report [format "%-10s %-6s %12.2f" hold  $corner [worst_slack -min -corner $corner]]
+  report_checks -path_delay max -corner $corner -fields {fanout cap slew} -digits 1 \
+    -format full_clock_expanded >> $paths_file
+  report_checks -path_delay min -corner $corner -fields {fanout cap slew} -digits 1 \
+    -format full_clock_expanded >> $paths_file
 }
 
 # ------------------------------------------------------------------------------
@@ -50,8 +56,12 @@ foreach inst [$block getInsts] {
 }
 set database_units [$block getDbUnitsPerMicron]
 set area [expr {$area / double($database_units * $database_units)}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($database_units * $database_units)}]
 puts $report [format "%-10s %-6s %12d" cells  all $cells]
 puts $report [format "%-10s %-6s %12d" macros all $macros]
 puts $report [format "%-10s %-6s %12.1f" area   all $area]
+puts $report [format "%-10s %-6s %12.1f" core   all $core_area]
+puts $report [format "%-10s %-6s %12.1f" utilization all [expr {100.0 * $area / $core_area}]]
 
 close $report
