@@ -19,6 +19,10 @@ module els_store_queue
   input kill_t        core_kill,
   input irrevocable_t atomic_irrevocable_q,
 
+  // First acceptance of a sequencer operation
+  input nonspec_request_t atomic_nonspec_request_q,
+  input logic             memory_nonspec_ready,
+
   // Entry read in S1
   input  sq_t           [STORE_PIPES-1:0] store_pipe_store_queue_index_s1,
   output store_static_t [STORE_PIPES-1:0] store_queue_store_pipe_static_s1,
@@ -225,14 +229,24 @@ module els_store_queue
   // Kill and flush
   // ==========================================================================
   // Committed stores, stores marked in this cycle and the sequencer's
-  // irrevocable entry stay
+  // irrevocable entry stay. The irrevocable flop rises only after the first
+  // acceptance, so a locked read or conditional write accepted in the kill
+  // cycle keeps the head entry too, which is then the AMO or SC itself.
   sq_mask_t entry_squash;
   sq_mask_t entry_irrevocable;
+  logic     accepting_store_entry;
+
+  assign accepting_store_entry = atomic_nonspec_request_q.valid && memory_nonspec_ready &&
+    ((atomic_nonspec_request_q.kind == NONSPEC_LOCKED_READ) ||
+     (atomic_nonspec_request_q.kind == NONSPEC_CONDITIONAL_WRITE));
 
   always_comb begin
     entry_irrevocable = '0;
     if (atomic_irrevocable_q.valid && atomic_irrevocable_q.store_valid) begin
       entry_irrevocable[read_entry(atomic_irrevocable_q.store.index)] = 1'b1;
+    end
+    if (accepting_store_entry) begin
+      entry_irrevocable[read_entry(head_q.index)] = 1'b1;
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_squash[entry] = valid_q[entry] & ~committed_q[entry] & ~entry_commit[entry] &

@@ -216,6 +216,8 @@ module els_top
     .core_commit                     (core_els_commit_i),
     .core_kill                       (core_els_kill_i),
     .atomic_irrevocable_q            (atomic_irrevocable_q),
+    .atomic_nonspec_request_q        (atomic_nonspec_request_q),
+    .memory_nonspec_ready            (memory_els_nonspec_ready_i),
     .store_pipe_store_queue_index_s1 (store_pipe_store_queue_index_s1),
     .store_queue_store_pipe_static_s1(store_queue_store_pipe_static_s1),
     .store_queue_store_pipe_slot_s1  (store_queue_store_pipe_slot_s1),
