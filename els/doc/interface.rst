@@ -170,7 +170,7 @@ Field           Width     Meaning
 ``block``       1         no group may be presented
 =============== ========= =============================================
 
-The free counts may lag the queues by up to two cycles and never exceed the
+The free counts may lag the queues by up to three cycles and never exceed the
 free entries. A group accepted in cycle *a* is counted in the status of
 cycle *a+1*.
 
@@ -545,6 +545,38 @@ The limit is valid when the union is not empty. It is registered, so it
 holds back commits from the cycle after the state that set it. An entry
 with an exception counts as performed.
 
+5.4 Further ordering rules
+--------------------------
+
+The rules below complete sections 5.1 to 5.3. They were settled with the
+ordering models of ``doc/models.rst``, whose counterexamples MC-1 to MC-5
+show what breaks without them.
+
+* The memory side presents a line loss no later than the cycle in which the
+  line leaves the hart's cache or loses write permission.
+* A load whose translation missed has no physical address yet and is an
+  ordering predecessor for every line.
+* Stage *c+1* of a line loss reads the load-queue entries as they were
+  registered at the end of cycle *c*. A load whose L3 wrote its entry in
+  cycle *c* counts as performed, which is safe because its response was
+  presented before the loss.
+* The wake events of a load's L2 cycle are compared when it parks in L3,
+  together with those of the L3 cycle (MC-1).
+* A load in L2 sees the addresses that the store pipes write in S3 of the
+  same cycle (MC-3), and a load in L3 takes part in the violation search of
+  a store in S3 and in the compare of a line loss in cycle *c* (MC-4).
+* The replay scheduler issues a parked load only in a cycle whose issue
+  allowed it lowered in the cycle before.
+* One replay is outstanding at a time. An older pick replaces it, and a
+  younger one is covered by its kill. The outstanding load holds the commit
+  limit until a kill squashes it (MC-2).
+* The forward source of a load is kept as a store-queue index with its wrap
+  bit and compared with a store pair by pair. A source that has drained is
+  older than every store in the queue (MC-5).
+* LR reads its line with write permission, so that the reservation hold can
+  keep the line until the SC. The kill that answers a replay keeps the
+  reservation. An SC, a loss of the reserved line and a flush clear it.
+
 6. Atomic sequencer
 ===================
 
@@ -582,8 +614,8 @@ access fault for the I/O case).
 
 A kill or flush presented in cycle *k* squashes the entries and pipe stages
 it covers at the end of *k*. The load and store tails roll back to the
-oldest squashed entry in *k+2*. ``block`` is high in *k+1* and *k+2* and the
-free counts are exact again in *k+3*. A second kill extends this. A group
+oldest squashed entry in *k+2*. ``block`` is high in *k+1* and *k+2*, and the
+free counts then follow the rule of section 3.1. A second kill extends this. A group
 presented in *k* is dropped. A replay of a load squashed by a kill in its
 register cycle is dropped. Squashed operations never write back, complete
 or reach the memory side after *k*, except an irrevocable one, which the
@@ -642,6 +674,7 @@ Data write and L3 read of the same store              the load parks on data and
 Store S3 write and fill wake for a parked load        independent
 Line loss on a line with a pending locked read        the memory side holds the line, no loss arrives
 Flush after the sequencer's first request is accepted the operation finishes, the flush squashes the rest
+Kill or flush in the cycle of a first acceptance      the operation is irrevocable and finishes
 ===================================================== ===================================================
 
 11. Register map
