@@ -40,6 +40,12 @@ TESTBENCH   := -f dv/tb.f
 
 include $(TOOLS_DIR)/flow.mk
 include sw/regs.mk
+
+# Program traces sit in one place for every build folder, because the
+# regression lines name them.
+PROGRAMS_BUILD_DIR := build/programs
+SPIKE_VENV         := build/venv
+include dv/programs/programs.mk
 include model/model.mk
 
 # ------------------------------------------------------------------------------
@@ -104,7 +110,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
 
-test: regs-check
+test: regs-check programs
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
@@ -118,7 +124,7 @@ test: regs-check
 # ------------------------------------------------------------------------------
 # Mutants
 # ------------------------------------------------------------------------------
-mutants:
+mutants: programs
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
 	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants \
 	  --tools-dir $(TOOLS_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
