@@ -280,11 +280,16 @@ module els_store_queue
 
   assign store_queue_drain_q = drain_q;
 
-  // The sequencer releases only an AMO or SC entry at the head
+  // The sequencer releases only an AMO or SC entry at the head. A failed
+  // SC that sent no request is not yet irrevocable, so a kill in its release
+  // cycle squashes the entry and the release is dropped, which keeps the
+  // restored tail behind the head.
   assign drain_accept = drain_q.valid & memory_drain_ready;
   assign release_head = atomic_store_queue_release_q & valid_q[read_entry(
     head_q.index
   )] & atomic_q[read_entry(
+    head_q.index
+  )] & ~entry_squash[read_entry(
     head_q.index
   )];
   assign head_advance = drain_accept | release_head;
