@@ -40,7 +40,7 @@ restore          bounded invariant
 progress         bounded invariant
 wraps            witness invariant
 life_bound       unbounded shadow
-life             unbounded invariant cut deep
+life             unbounded invariant cut
 
 [options]
 lemma:     mode prove
@@ -52,8 +52,6 @@ bounded:   depth 9
 witness:   mode cover
 witness:   depth 17
 timeout 600
-shadow:    timeout 3600
-deep:      timeout 3600
 
 [engines]
 smtbmc yices

@@ -13,6 +13,7 @@ restore_tags        induct
 restore_rob         induct
 restore_rob_tags    induct
 restore_rob_links   induct
+restore_rob_pairs   induct
 restore_log         induct
 restore_chain       induct
 restore_chain_tags  induct
@@ -34,10 +35,11 @@ smtbmc yices
 
 [script]
 restore_map:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=0 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
-restore_tags:        read_slang -D FORMAL -D EBR_RESTORE_SELECT=1 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
-restore_rob:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=2 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
-restore_rob_tags:    read_slang -D FORMAL -D EBR_RESTORE_SELECT=9 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
-restore_rob_links:   read_slang -D FORMAL -D EBR_RESTORE_SELECT=10 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_tags:        read_slang -D FORMAL -D EBR_RESTORE_SHADOW -D EBR_RESTORE_SELECT=1 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob:         read_slang -D FORMAL -D EBR_RESTORE_SHADOW -D EBR_RESTORE_SELECT=2 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob_tags:    read_slang -D FORMAL -D EBR_RESTORE_SHADOW -D EBR_RESTORE_SELECT=9 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob_links:   read_slang -D FORMAL -D EBR_RESTORE_SHADOW -D EBR_RESTORE_SELECT=10 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
+restore_rob_pairs:   read_slang -D FORMAL -D EBR_RESTORE_SHADOW -D EBR_RESTORE_SELECT=12 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
 restore_log:         read_slang -D FORMAL -D EBR_RESTORE_SELECT=3 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
 restore_chain:       read_slang -D FORMAL -D EBR_RESTORE_SELECT=4 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb
 restore_chain_tags:  read_slang -D FORMAL -D EBR_RESTORE_SELECT=11 -f rtl/formal.f ebr_restore_tb.sv --top ebr_restore_tb

@@ -325,7 +325,9 @@ module ebr_restore_tb
     winner_tag.wrap  = wrap_q[choice_recovery_index_i];
     winner_tag.index = choice_recovery_index_i;
     winner_valid     = active && choice_recovery_i && resolvable_q[choice_recovery_index_i];
+  end
 
+  always_comb begin
     leaf = '0;
     for (int number = LEAVES - 1; number >= 0; number--) begin
       if (choice_leaf_i[number]) begin
@@ -571,6 +573,14 @@ module ebr_restore_tb
   freelist_head_t         window_head;
   logic                   invariant_tags;
   logic                   invariant_rob;
+  logic                   rob_size_ok;
+  logic [ROB_ENTRIES-1:0] rob_bad;
+  tag_mask_t              rob_tags_bad;
+  tag_mask_t              rob_links_bad;
+  tag_mask_t              rob_pairs_bad;
+  logic                   invariant_rob_pairs;
+  logic [ROB_ENTRIES-1:0] chain_bad;
+  tag_mask_t              chain_tags_bad;
   logic                   invariant_rob_tags;
   logic                   invariant_rob_links;
   logic                   invariant_log;
@@ -610,17 +620,17 @@ module ebr_restore_tb
     end
 
     // Branch entries and live tags point at each other, in the same order
-    invariant_rob = (rob_used <= (ROB_INDEX_W + 2)'(ROB_ENTRIES));
+    rob_bad       = '0;
+    rob_tags_bad  = '0;
+    rob_links_bad = '0;
     for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
       tag_t tag;
       tag = entry_log_q[entry].tag;
       if (entry_in_window[entry] && entry_log_q[entry].branch &&
           (!owner_live(tag, live_q, wrap_q) || tag_rob_q[tag.index] != entry_rob[entry])) begin
-        invariant_rob = 1'b0;
+        rob_bad[entry] = 1'b1;
       end
     end
-    invariant_rob_tags  = 1'b1;
-    invariant_rob_links = 1'b1;
     for (int index = 0; index < TAGS; index++) begin
       tag_t                   tag;
       rob_t                   entry;
@@ -632,21 +642,44 @@ module ebr_restore_tb
       if (live_q[index]) begin
         if (entry != entry_rob[entry.index] || !entry_in_window[entry.index] ||
             !entry_log_q[entry.index].branch || entry_log_q[entry.index].tag != tag) begin
-          invariant_rob_tags = 1'b0;
+          rob_tags_bad[index] = 1'b1;
         end
         if (tag != head_tag_q &&
             (!live_q[previous] || !rob_older(tag_rob_q[previous], tag_rob_q[index]))) begin
-          invariant_rob_links = 1'b0;
+          rob_links_bad[index] = 1'b1;
         end
         for (int entry_index = 0; entry_index < ROB_ENTRIES; entry_index++) begin
           if (entry_in_window[entry_index] && entry_log_q[entry_index].branch &&
               rob_older(entry_rob[entry_index], tag_rob_q[index]) &&
               (tag == head_tag_q || rob_older(tag_rob_q[previous], entry_rob[entry_index]))) begin
-            invariant_rob_links = 1'b0;
+            rob_links_bad[index] = 1'b1;
           end
         end
       end
     end
+
+    // Tag order and ROB order agree for every pair of live tags
+    rob_pairs_bad = '0;
+    for (int first = 0; first < TAGS; first++) begin
+      for (int second = 0; second < TAGS; second++) begin
+        tag_t first_tag;
+        tag_t second_tag;
+        first_tag.wrap   = wrap_q[first];
+        first_tag.index  = TAG_INDEX_W'(first);
+        second_tag.wrap  = wrap_q[second];
+        second_tag.index = TAG_INDEX_W'(second);
+        if (live_q[first] && live_q[second] &&
+            tag_older(first_tag, second_tag) != rob_older(tag_rob_q[first], tag_rob_q[second])) begin
+          rob_pairs_bad[first] = 1'b1;
+        end
+      end
+    end
+
+    rob_size_ok         = rob_used <= (ROB_INDEX_W + 2)'(ROB_ENTRIES);
+    invariant_rob       = rob_size_ok && rob_bad == '0;
+    invariant_rob_tags  = rob_tags_bad == '0;
+    invariant_rob_links = rob_links_bad == '0;
+    invariant_rob_pairs = rob_pairs_bad == '0;
   end
 
   // Rename log, committed state and the map chain along the ROB window
@@ -660,7 +693,8 @@ module ebr_restore_tb
       end
     end
 
-    invariant_chain = 1'b1;
+    chain_bad      = '0;
+    chain_tags_bad = '0;
     for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
       rename_map_t    before_map;
       freelist_head_t before_head;
@@ -674,16 +708,17 @@ module ebr_restore_tb
       if (entry_in_window[entry] &&
           (entry_map_q[entry] != replay_map(before_map, entry_rob[entry], 1, entry_log_q) ||
            entry_head_q[entry] != replay_head(before_head, entry_rob[entry], 1, entry_log_q))) begin
-        invariant_chain = 1'b0;
+        chain_bad[entry] = 1'b1;
       end
     end
-    invariant_chain_tags = 1'b1;
     for (int index = 0; index < TAGS; index++) begin
       if (live_q[index] && (tag_map_q[index] != entry_map_q[tag_rob_q[index].index] ||
                             tag_head_q[index] != entry_head_q[tag_rob_q[index].index])) begin
-        invariant_chain_tags = 1'b0;
+        chain_tags_bad[index] = 1'b1;
       end
     end
+    invariant_chain      = chain_bad == '0;
+    invariant_chain_tags = chain_tags_bad == '0;
 
     // Rename side
     if (rob_used == '0) begin
@@ -869,12 +904,14 @@ module ebr_restore_tb
   // Invariant split
   // Each induction task asserts one term and assumes that every term held in
   // the cycle before, so all of them together are inductive.
-  localparam int unsigned RESTORE_TERMS = 12;
+  localparam int unsigned RESTORE_TERMS = 13;
+  localparam logic [RESTORE_TERMS-1:0] SHADOW_TERMS = 13'b1_0110_0000_0110;
 
   logic [RESTORE_TERMS-1:0] restore_now;
   logic [RESTORE_TERMS-1:0] restore_held_q;
 
-  assign restore_now = {invariant_chain_tags, invariant_rob_links, invariant_rob_tags,
+  assign restore_now = {invariant_rob_pairs,
+                        invariant_chain_tags, invariant_rob_links, invariant_rob_tags,
                         invariant_walker,     invariant_covers,    invariant_checkpoints,
                         invariant_rename,     invariant_chain,
                         invariant_log && log_row_ok == '1, invariant_rob, invariant_tags,
@@ -883,6 +920,31 @@ module ebr_restore_tb
   always_ff @(posedge clk_i) begin
     restore_held_q <= restore_now | {RESTORE_TERMS{!rst_ni}};
   end
+
+  // The ROB and chain terms are asserted for one entry or tag index, a free
+  // constant, which covers every index and keeps each solver call small.
+  // Their assumptions from the cycle before still cover every index.
+  logic [RESTORE_TERMS-1:0] restore_watched;
+
+`ifdef FORMAL
+  logic [ROB_INDEX_W-1:0] watched_index_q;
+
+  always_ff @(posedge clk_i) begin
+    watched_index_q <= watched_index_q;
+  end
+
+  always_comb begin
+    restore_watched     = restore_now;
+    restore_watched[2]  = rob_size_ok && !rob_bad[watched_index_q];
+    restore_watched[4]  = !chain_bad[watched_index_q];
+    restore_watched[9]  = !rob_tags_bad[watched_index_q];
+    restore_watched[10] = !rob_links_bad[watched_index_q];
+    restore_watched[11] = !chain_tags_bad[watched_index_q];
+    restore_watched[12] = !rob_pairs_bad[watched_index_q];
+  end
+`else
+  assign restore_watched = restore_now;
+`endif
 
   // ==========================================================================
   // Depth witnesses
@@ -932,7 +994,7 @@ module ebr_restore_tb
   invariant_tags_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active |-> invariant_tags);
   invariant_rob_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active |-> invariant_rob && invariant_rob_tags && invariant_rob_links);
+    active |-> invariant_rob && invariant_rob_tags && invariant_rob_links && invariant_rob_pairs);
   invariant_log_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active |-> invariant_log && log_row_ok == '1);
   invariant_chain_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -962,8 +1024,13 @@ module ebr_restore_tb
   always_comb begin
     if (rst_ni) begin
 `ifdef EBR_RESTORE_SELECT
+`ifdef EBR_RESTORE_SHADOW
+      // The tag and ROB terms follow from each other alone
+      assume ((restore_held_q & SHADOW_TERMS) == SHADOW_TERMS);
+`else
       assume (restore_held_q == '1);
-      assert (restore_now[`EBR_RESTORE_SELECT]);
+`endif
+      assert (restore_watched[`EBR_RESTORE_SELECT]);
 `endif
 `ifdef EBR_RESTORE_COVER
       cover (walk_done && walk_checkpoint_q && walk_length_q == (ROB_INDEX_W + 1)'(REPLAY_MAX));

@@ -9,9 +9,9 @@ FORMAL_DIR        ?= $(BUILD_DIR)/formal
 FORMAL_TASKS      ?= lemmas inv_reset inv_idle inv_setup inv_tag_range inv_rob_entries \
                      inv_rob_tags inv_rob_links inv_rob_pairs inv_rob_back inv_result_age \
                      inv_shadow_pipe inv_queue inv_records inv_candidates inv_progress \
-                     inv_kill inv_log oldest squash reuse restore progress wraps
-FORMAL_DEEP_TASKS ?= life_bound life
+                     inv_kill inv_log oldest squash reuse restore progress wraps life_bound life
 RESTORE_TASKS     ?= restore_map restore_tags restore_rob restore_rob_tags restore_rob_links \
+                     restore_rob_pairs \
                      restore_log restore_chain restore_chain_tags restore_rename \
                      restore_checkpoints restore_covers restore_walker restore_depth
 FORMAL_JOBS       ?= $(JOBS)
@@ -47,12 +47,9 @@ formal-proofs:
 	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
 	  ebr_formal.sby $(FORMAL_TASKS)
 
-# The tag-life and restore path proofs would take CI past its time budget,
-# so they run outside it
+# The restore path proofs take longer than CI allows and run outside it
 formal-deep:
 	mkdir -p $(FORMAL_DIR)
-	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
-	  ebr_formal.sby $(FORMAL_DEEP_TASKS)
 	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_restore \
 	  ebr_restore.sby $(RESTORE_TASKS)
 
