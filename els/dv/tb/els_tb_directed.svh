@@ -9,7 +9,9 @@ function automatic bit directed_test(string name);
     "park_miss", "park_tlb", "park_retry", "park_partial", "park_data", "park_wait",
     "park_sequencer", "wake_same_cycle", "store_halves", "store_tlb_miss", "kill_stages",
     "queue_wrap", "violation_pipes", "forward_sizes", "measure_latency", "throughput",
-    "fence_io", "atomics", "control_fields", "flush_atomic": return 1'b1;
+    "fence_io", "atomics", "control_fields", "flush_atomic", "model_fill_l2",
+    "model_kill_after_replay", "model_search_bypass", "model_l3_search", "model_forward_drain",
+    "loss_timing", "fence_between_loads": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -48,6 +50,8 @@ function automatic void directed_knobs(string name);
       knobs.nonspec_ready_permille = 500;
       knobs.nonspec_latency_max    = 6;
     end
+    // the case sets the kill cycle of each replay itself
+    "model_kill_after_replay": knobs.replay_delay_max = 1000;
     "throughput": begin
       knobs.store_permille      = 400;
       knobs.fence_permille      = 0;
@@ -828,6 +832,8 @@ task automatic test_flush_atomic();
   require(core[0].flushes >= 10, $sformatf("only %0d flushes", core[0].flushes));
 endtask
 
+`include "els_tb_model_cases.svh"
+
 // ============================================================================
 // Dispatch of the directed tests
 // ============================================================================
@@ -850,6 +856,13 @@ task automatic run_directed(string name);
     "atomics":         fork test_atomics(); join
     "control_fields":  fork test_control_fields(); join
     "flush_atomic":    fork test_flush_atomic(); join
+    "model_fill_l2":           fork test_model_fill_l2(); join
+    "model_kill_after_replay": fork test_model_kill_after_replay(); join
+    "model_search_bypass":     fork test_model_search_bypass(); join
+    "model_l3_search":         fork test_model_l3_search(); join
+    "model_forward_drain":     fork test_model_forward_drain(); join
+    "loss_timing":             fork test_loss_timing(); join
+    "fence_between_loads":     fork test_fence_between_loads(); join
     default: ;
   endcase
 endtask
