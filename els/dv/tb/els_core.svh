@@ -21,6 +21,7 @@ class els_core;
   els_random         random;
   els_program        source;
   els_hart_reference reference;
+  els_perform_window window;
 
   // ==========================================================================
   // Model state
@@ -137,6 +138,7 @@ class els_core;
     random       = new(seed * 7 + hart);
     source      = new(knobs, seed * 13 + hart + 1, hart);
     reference    = new(hart, memory);
+    window       = new(hart, memory, reference);
     random_issue = 1'b1;
     random_kills = 1'b1;
     fetch_position = 0;
@@ -161,6 +163,7 @@ class els_core;
     drain_pending.delete();
     replay_outstanding = 0;
     reference.reset();
+    window.reset();
     rob_head          = 0;
     rob_tail          = 0;
     load_head         = 0;
@@ -617,6 +620,7 @@ class els_core;
     end
     if (op.kind == OP_SC) check_sc(op);
     if (op.kind == OP_AMO) check_amo(op);
+    window.commit(op);
     reference.commit(op);
     source.release_before(op.position);
   endfunction
@@ -650,6 +654,7 @@ class els_core;
   function void drained(longint unsigned address, longint unsigned data, bit [7:0] mask, bit io,
                         longint unsigned order);
     reference.drained(address, data, mask, io, order);
+    window.drained(order);
     if (drain_pending.size() != 0) void'(drain_pending.pop_front());
     store_head++;
   endfunction
@@ -968,5 +973,6 @@ class els_core;
       latencies = {latencies, $sformatf(" %0d:%0d", latency, address_latency[latency])};
     end
     $display("hart %0d: store address to completion latency%s", hart, latencies);
+    window.report();
   endfunction
 endclass

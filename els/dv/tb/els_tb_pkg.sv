@@ -11,6 +11,7 @@ package els_tb_pkg;
   `include "els_program.svh"
   `include "els_memory.svh"
   `include "els_reference.svh"
+  `include "els_perform_window.svh"
   `include "els_core.svh"
   `include "els_trace_program.svh"
 
