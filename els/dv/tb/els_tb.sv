@@ -156,6 +156,7 @@ module els_tb;
   bit              csr_read_done;
 
   `include "els_tb_directed.svh"
+  `include "els_litmus.svh"
 
   // ==========================================================================
   // Port encodings
@@ -822,6 +823,7 @@ module els_tb;
         active_harts           = 1;
         knobs.sc_fail_permille = 0;
       end
+      `ELS_LITMUS_TESTS: litmus_knobs(name);
       default: begin
         if (!directed_test(name)) els_fail($sformatf("unknown test %s", name));
         directed_knobs(name);
@@ -913,6 +915,11 @@ module els_tb;
       "program": begin
         quiesce(int'(cycle_limit));
         program_trace.check(core[0], memory.memory);
+      end
+      `ELS_LITMUS_TESTS: begin
+        fork
+          run_litmus(test_name);
+        join
       end
       default: begin
         run_directed(test_name);
