@@ -128,3 +128,20 @@ mutants: programs
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
 	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants \
 	  --tools-dir $(TOOLS_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+SYNTH_TOP           := els_top
+SYNTH_SDC           := syn/els_top.sdc
+SYNTH_UNITS_els_top := els_dispatch els_load_queue els_store_queue els_load_pipe \
+                       els_store_pipe els_order els_atomic els_csr
+
+# Instance prefix of each unit in the flattened netlist, as module and prefix
+# pairs. Each load and store-address pipe is reported under its module name.
+SYNTH_UNIT_PATHS_els_top := els_dispatch    u_dispatch.    els_load_queue  u_load_queue. \
+                            els_store_queue u_store_queue. els_load_pipe   g_load_pipe   \
+                            els_store_pipe  g_store_pipe   els_order       u_order.      \
+                            els_atomic      u_atomic.      els_csr         u_csr.
+
+include $(TOOLS_DIR)/synth.mk
