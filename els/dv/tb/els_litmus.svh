@@ -459,8 +459,13 @@ task automatic run_litmus(string test);
   litmus_forbidden = 0;
   for (litmus_iteration = 0; litmus_iteration < litmus_iterations && !test_ended;
        litmus_iteration++) begin
+    int unsigned failures = els_failures;
     litmus_fenced = (litmus_iteration % 2) == 0;
     litmus_iteration_of(test);
+    if (els_failures != failures) begin
+      $display("LITMUS %s seed %0d iteration %0d (%s): %0d failures", test, seed, litmus_iteration,
+               litmus_fenced ? "fenced" : "unfenced", els_failures - failures);
+    end
   end
   litmus_report(test, test == "litmus_corr" ? "a read older in coherence than the one before it" :
                 test == "litmus_cowr" ? "x=0, or x=2 with final=1 (both halves)" :
