@@ -64,12 +64,16 @@ GATESYN_CELLS    := --threads $(PNR_CORES) --goal speed --same-polarity \
 GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS)
 
 # Two settings of laypnr itself. The virtual clock of the ports follows the
-# arrival of the real clock at the registers (align_virtual_clocks -follow),
-# so that port budgets count from the neighbours' clock pins. The clock tree
-# is built with a limit on skew, without which a tree of 55,000 sinks came out
-# 6 to 14 levels deep, with 313 ps of skew and hold misses at most registers.
+# arrival of the real clock at the registers (align_clocks.tcl), so that port
+# budgets count from the neighbours' clock pins. The block's pre-CTS hook
+# sources it from PRE_CTS_TOOL_TCL, and it is the hook ahead of routing and
+# of the final report. The environment variable PNR_ALIGN_VIRTUAL_CLOCKS=1
+# did not do this in the flow. The clock tree is built with a limit on skew,
+# without which a tree of 55,000 sinks came out 6 to 14 levels deep, with
+# 313 ps of skew and hold misses at most registers.
 PNR_CTS_MAX_SKEW ?= 60
-PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+PNR_ALIGN_HOOK   := $(TOOLS_DIR)/align_clocks.tcl
+PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PRE_CTS_TOOL_TCL=$(PNR_ALIGN_HOOK) \
                     $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                     WORK_HOME=$(PNR_DIR)/flow \
@@ -77,6 +81,8 @@ PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PNR_ALIGN_VIRTUAL_CL
                     SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP).v \
                     NUM_CORES=$(PNR_CORES) \
                     CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CTS_MAX_SKEW)' \
+                    PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
+                    PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK) \
                     $(if $(PNR_KEEP_MODULES),OPENROAD_HIERARCHICAL=1)
 
 PNR_RESULTS      := $(PNR_DIR)/flow/results/asap7/$(TOP)/base
