@@ -14,7 +14,7 @@ class els_perform_window;
 
   int unsigned        hart;
   els_coherent_memory memory;
-  els_hart_reference  reference;
+  els_hart_reference  hart_reference;
 
   // bounds from older operations
   longint unsigned    byte_point[longint unsigned];
@@ -42,10 +42,10 @@ class els_perform_window;
   int unsigned        violations;
   longint unsigned    widest_window;
 
-  function new(int unsigned hart, els_coherent_memory memory, els_hart_reference reference);
+  function new(int unsigned hart, els_coherent_memory memory, els_hart_reference hart_reference);
     this.hart      = hart;
     this.memory    = memory;
-    this.reference = reference;
+    this.hart_reference = hart_reference;
     loads_point    = 0;
     barrier_point  = 0;
     barrier_stores = 0;
@@ -173,19 +173,19 @@ class els_perform_window;
       memory_byte[i] = 1'b1;
       own_visible[i] = 1'b0;
       own_order[i]   = 0;
-      if (reference.own.exists(address)) begin
-        if (!reference.own[address].visible) begin
+      if (hart_reference.own.exists(address)) begin
+        if (!hart_reference.own[address].visible) begin
           memory_byte[i] = 1'b0;
           own_bytes++;
-          if (seen != reference.own[address].value) begin
+          if (seen != hart_reference.own[address].value) begin
             report_violation(op, $sformatf("%s byte %0h is %02h, own store still queued holds %02h",
-                                           what, address, seen, reference.own[address].value));
+                                           what, address, seen, hart_reference.own[address].value));
             return NEVER;
           end
           continue;
         end
         own_visible[i] = 1'b1;
-        own_order[i]   = reference.own[address].order;
+        own_order[i]   = hart_reference.own[address].order;
       end
       any = 1'b1;
       if (byte_point.exists(address) && byte_point[address] > lower) begin
