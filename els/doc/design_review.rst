@@ -1,0 +1,146 @@
+.. ===========================================================================
+.. design_review.rst : review findings and the checks that cover them
+.. ===========================================================================
+
+=============================
+Eindhoven-LSU design review
+=============================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by a reviewer who had only the
+requirements and the plan. Rows LR-1 to LR-8 are its findings, all fixed in
+the plan before the RTL was written. Rows AR-1 to AR-6 were found while the
+interfaces and units were written, by reading the plan against concrete
+cases and by the first top-level runs. The table gives each failing case,
+its severity, the fix, and the test or run that covers it. A test named
+here is a line of ``dv/tests/regression.list`` on both builds.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A store's address passes S4 before its data is in. When the data
+       lands later nothing completes the store, and data landing in the S4
+       cycle itself completes neither half.
+     - high
+     - The address half completes from S4 after its violation check and the
+       data half from the data write, each on its own port. The ROB counts
+       the store complete when both halves are in.
+     - ``store_halves`` (data before, in and after S4 on every pipe and
+       port), and the store-queue checker's assertion that each half
+       completes exactly once
+   * - LR-2
+     - A store's translation misses in S2 and the pipe cannot park it, so
+       it never gets an address and loads with a wait-table bit park for
+       good.
+     - high
+     - The store parks in its entry on the refill and the store replay
+       scheduler reissues it through the last store pipe, whose issue
+       allowed drops one cycle ahead.
+     - ``store_tlb_miss``, and TLB misses on stores in ``random``
+   * - LR-3
+     - A miss response names handle h in L2 in the cycle of the fill for
+       h. Parking in L3 compares only the L3 cycle's wakes, so the load
+       waits for ever and pins the commit limit.
+     - high
+     - The wake events of the L2 cycle travel into L3 and parking compares
+       both cycles' events.
+     - ``wake_same_cycle`` and ``model_fill_l2``, and case MC-1 of the
+       pipeline model (``make model``)
+   * - LR-4
+     - An SC's conditional write is accepted and an interrupt flushes in the
+       next cycle. The SC re-executes and fails, and the loop counts twice.
+     - high
+     - An operation whose first request was accepted is irrevocable, and
+       head performing keeps the core from flushing for an interrupt until
+       it commits.
+     - ``flush_atomic`` (flush in each cycle of an AMO, LR, SC and I/O load)
+   * - LR-5
+     - The commit limit froze while any check was in flight, and released a
+       replayed load one cycle before its kill could arrive.
+     - high
+     - The limit is clamped per load, at or below the oldest candidate of
+       every check in flight and at or below a replayed load until a kill
+       covers it.
+     - ``model_kill_after_replay`` (kill one and two cycles after a
+       replay), ``throughput``, and case MC-2 of the pipeline model
+   * - LR-6
+     - An oldest pick per store pipe over 128 entries followed by a ROB-age
+       compare of the picks took about 3.2 ns.
+     - medium
+     - Every violation mask and the line-loss mask are ORed into one
+       load-queue mask and picked once in queue order.
+     - ``make synth`` on the large build (``els_order`` timing)
+   * - LR-7
+     - FENCE o,r did not wait for older I/O stores.
+     - medium
+     - r or i in the successor set makes a barrier, and w or o in the
+       predecessor set waits for the drain.
+     - ``fence_io`` (I/O store, FENCE o,i and I/O load, in order at the
+       memory side)
+   * - LR-8
+     - Output flops reset to their in-reset values, so the first cycle
+       after reset could not take a full group.
+     - low
+     - Outputs reset to their post-reset values and the synchronized reset
+       forces the in-reset values with one gate each.
+     - ``random_reset`` (a full group and a register access in the first
+       cycle after reset, and reset in mid-traffic)
+   * - AR-1
+     - An AMO with a misaligned address completes its address half with the
+       exception, but its load-queue entry never performs, so the commit
+       limit stops at the AMO and the ROB never reaches it to trap.
+     - high
+     - The sequencer writes back an AMO, LR or SC whose address has an
+       exception, with that exception, which marks the entry performed.
+     - misaligned AMOs in ``random``
+   * - AR-2
+     - Counting AMO and SC commits in the commit port's store count marks
+       the next plain store committed before it commits, so it can drain
+       early.
+     - high
+     - The store count holds plain stores only, and the sequencer releases
+       AMO and SC store entries itself.
+     - ``atomics`` and ``random``
+   * - AR-3
+     - A flush in the very cycle an AMO's locked read is accepted squashes
+       the AMO, whose irrevocable flag rises only in the next cycle. The
+       memory side keeps the line locked and the unlocking write carries a
+       lost operand.
+     - high
+     - The load and store queues keep the sequencer's entry when its first
+       request is accepted in the kill cycle.
+     - ``flush_atomic``
+   * - AR-4
+     - A store boundary taken while the load queue is full lies exactly one
+       lap ahead of the head, and the wrap-bit compare then takes the
+       oldest load for younger than the store and replays a committed load.
+     - high
+     - Boundary compares treat an equal index with a different wrap bit as
+       a full lap.
+     - ``queue_wrap`` and ``random``
+   * - AR-5
+     - A store drains before the load that forwarded from it writes its
+       entry, so the entry names a store that has left the queue and a
+       head-relative age compare misorders it (MC-5 of the pipeline model).
+     - medium
+     - Forward sources are compared pair by pair by index and wrap bit, and
+       a drained source counts as older than every store in the queue.
+     - ``model_forward_drain``
+   * - AR-6
+     - The sequencer stops shielding an AMO's store entry at retire. An AMO
+       that writes back before its unlocking write is accepted, retires and
+       meets a flush would lose its entry to the squash, and the later
+       release would free another store.
+     - medium
+     - The store queue marks an AMO or SC entry committed once the ROB head
+       passes it, so kills never reach it.
+     - ``flush_atomic`` and ``atomics``
