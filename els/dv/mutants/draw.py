@@ -36,6 +36,9 @@ HEADER = [
     "# cycle count where one is given and otherwise the regression line's.",
     "# draw.py writes random_source.bin from a fixed seed when it is missing.",
     "# A waiver is a header line of the form: Waived row N: reason.",
+    "# A row marked equivalent is proved equal to the design by eqy on its build",
+    "# instead of running a test, on the modules of a header line of the form",
+    "# \"Proof of row N: modules\", or else on the module of its file.",
 ]
 COLUMNS = ["id", "file", "line", "old", "new", "build", "test", "cycles"]
 DEFAULT_BUILD = "large"

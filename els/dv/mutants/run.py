@@ -6,8 +6,10 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -17,6 +19,7 @@ TREE = ["Makefile", "rtl", "dv", "sw", "model"]
 MAX_WAIVED = 2
 REQUIRED_ROWS = 30
 WAIVER = re.compile(r"^#\s*Waived row (\d+):\s*\S")
+PROOF = re.compile(r"^#\s*Proof of row (\d+):\s*(\w.*)$")
 ERROR_LINE = re.compile(
     r"^(\[[^\]]*\]\s*)?(%?(error|fatal)\b|\S+:\d+:\s*(error|fatal)\b)",
     re.IGNORECASE | re.MULTILINE,
@@ -68,6 +71,12 @@ def copy_tree(source, destination):
                             ignore=shutil.ignore_patterns("__pycache__"))
         elif path.exists():
             shutil.copy2(path, destination / name)
+
+    # Program traces are built once in the source tree and shared
+    traces = source / "build" / "programs"
+    if traces.is_dir():
+        (destination / "build").mkdir()
+        (destination / "build" / "programs").symlink_to(traces.resolve())
 
 
 def is_word(character):
@@ -154,7 +163,7 @@ def run_line(tree, folder, line, options):
     build = (folder / "build").resolve()
     command = ["make", "-C", str(tree), "test", f"TOOLS_DIR={options.tools_dir}",
                f"REGRESSION={regression.resolve()}", f"BUILD_DIR={build}",
-               f"TEST_RESULTS={results.resolve()}", "VERILATOR_LINES=none", "JOBS=1",
+               f"TEST_RESULTS={results.resolve()}", "VERILATOR_LINES=none", "JOBS=1", "PROGRAMS=",
                f"TEST_TIMEOUT={options.timeout}"]
     with open(folder / "make.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
@@ -179,6 +188,55 @@ def run_line(tree, folder, line, options):
     return "crash"
 
 
+# ------------------------------------------------------------------------------
+# Equivalence proofs
+# ------------------------------------------------------------------------------
+def proof_tops(header, row, tree):
+    """The modules a row is proved on: those its header line names, or else
+    the module of the row's own file."""
+    for line in header:
+        match = PROOF.match(line)
+        if match and match.group(1) == row["id"]:
+            return match.group(2).split()
+    path = tree / row["file"]
+    found = re.search(r"^module\s+(\w+)", path.read_text(), re.MULTILINE) if path.exists() else None
+    return [found.group(1)] if found else []
+
+
+def prove_row(original, tree, folder, row, tops, options):
+    """Proves the mutant tree equal to the original on the row's build with
+    eqy, one run per module. Only runs that end and report success prove."""
+    file_list = original / "rtl" / f"{row['build']}.f"
+    if not file_list.is_file() or not tops:
+        return "not proved"
+    names = [name.strip() for name in file_list.read_text().splitlines()
+             if name.strip() and not name.strip().startswith(("#", "//"))]
+    for top in tops:
+        proof = folder / f"proof_{top}"
+        shutil.rmtree(proof, ignore_errors=True)
+        proof.mkdir(parents=True)
+        sections = []
+        for section, root in (("gold", original), ("gate", tree)):
+            files = " ".join(str((root / name).resolve()) for name in names)
+            sections.append(f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n")
+        sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+        (proof / "equivalence.eqy").write_text("\n".join(sections))
+        with open(proof / "eqy.log", "w") as log:
+            process = subprocess.Popen(["eqy", "-f", "equivalence.eqy", "-d", "work"], cwd=proof,
+                                       stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+            try:
+                status = process.wait(timeout=options.proof_timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "not proved"
+        output = (proof / "eqy.log").read_text(errors="replace")
+        if status != 0 or "Successfully proved designs equivalent" not in output:
+            return "not proved"
+    return "proved"
+
+
 VERDICTS = {
     "fail": "killed",
     "pass": "survived",
@@ -196,6 +254,7 @@ def main():
     parser.add_argument("--tools-dir", default=str(Path("../tools").resolve()))
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=1800)
     parser.add_argument("--ids", nargs="*", default=None)
     options = parser.parse_args()
     options.tools_dir = str(Path(options.tools_dir).resolve())
@@ -216,7 +275,7 @@ def main():
 
     # Sort the rows
     waived_ids = {match.group(1) for match in map(WAIVER.match, header) if match}
-    runnable, waived, outcomes = [], [], {}
+    runnable, waived, equivalent, outcomes = [], [], [], {}
     for row in rows:
         if options.ids is not None and row["id"] not in options.ids:
             continue
@@ -227,6 +286,8 @@ def main():
             outcomes[row["id"]] = "waived"
             if row["id"] not in waived_ids:
                 problems.append(f"row {row['id']} is waived without a reason in the header")
+        elif row["test"] == "equivalent":
+            equivalent.append(row)
         else:
             line = test_line(row, listed) if row["test"] else None
             if line is None:
@@ -265,10 +326,27 @@ def main():
         outcome = VERDICTS[run_line(tree, folder, line, options)]
         return row, line, outcome, time.monotonic() - begin
 
+    # Rows marked equivalent carry a proof instead of a test
+    def prove(row):
+        folder = build_dir / f"mutant_{int(row['id']):03}"
+        tree = folder / "tree"
+        copy_tree(snapshot, tree)
+        if not apply_row(tree, row):
+            return row, "line gone", 0.0
+        begin = time.monotonic()
+        outcome = prove_row(snapshot, tree, folder, row, proof_tops(header, row, tree), options)
+        return row, outcome, time.monotonic() - begin
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_row, row, line) for row, line in runnable]
+        futures = [pool.submit(prove, row) for row in equivalent]
+        futures += [pool.submit(run_row, row, line) for row, line in runnable]
         for future in concurrent.futures.as_completed(futures):
-            row, line, outcome, seconds = future.result()
+            result = future.result()
+            if len(result) == 3:
+                row, outcome, seconds = result
+                line = f"{row['build']} equivalence proof"
+            else:
+                row, line, outcome, seconds = result
             outcomes[row["id"]] = outcome
             print(f"{row['id']:>3} {outcome:12} {line:40} {seconds:5.0f} s  "
                   f"{row['file']}:{row['line']}", flush=True)
@@ -291,7 +369,7 @@ def main():
     # table's own rule, and later draws add rows until enough remain
     active = sum(count for outcome, count in counts.items()
                  if outcome not in ("line gone", "build error"))
-    for outcome in ("survived", "timeout", "no result", "no test"):
+    for outcome in ("survived", "timeout", "no result", "no test", "not proved"):
         if counts.get(outcome):
             problems.append(f"{counts[outcome]} rows {outcome}")
     if options.ids is None and active < REQUIRED_ROWS:
