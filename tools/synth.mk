@@ -11,6 +11,8 @@ SYNTH_SDC       ?= syn/ebr_top.sdc
 SYNTH_DIR       ?= $(BUILD_DIR)/synth$(if $(filter-out large,$(SYNTH_BUILD)),/$(SYNTH_BUILD))/$(SYNTH_TOP)
 SYNTH_SCRIPT    := $(TOOLS_DIR)/synth.tcl
 SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
+SYNTH_THREADS   ?= 8
+SYNTH_UNIT_PATHS ?= $(SYNTH_UNIT_PATHS_$(SYNTH_TOP))
 
 # The small build keeps its tables in flops. The largest, the indirect-target
 # table of 256 x 64 bits, is over gatesyn's default memory limit of 4,096 bits.
@@ -39,6 +41,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	set -o pipefail; \
 	SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_UNIT_PATHS='$(SYNTH_UNIT_PATHS)' \
 	$(SYNTH_COMMAND) $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in $(SYNTH_REPORTS); do \

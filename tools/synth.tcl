@@ -43,7 +43,12 @@ read_liberty -dont_use $dont_use_cells $libraries
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-set_thread_count 8
+# Threads, 8 unless the caller gives a number
+if {[info exists env(SYNTH_THREADS)] && $env(SYNTH_THREADS) ne ""} {
+  set_thread_count $env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 set_design_rules -same_polarity
 
 # Flop memories above the default limit, for a build that keeps its tables
@@ -121,16 +126,23 @@ set unit_paths {
   ebr_csr              u_csr.
 }
 
+# A block gives its own units as pairs of module and instance prefix
+set block_units 0
+if {[info exists env(SYNTH_UNIT_PATHS)] && $env(SYNTH_UNIT_PATHS) ne ""} {
+  set unit_paths  $env(SYNTH_UNIT_PATHS)
+  set block_units 1
+}
+
 set sections {}
-if {$top eq "ebr_top"} {
-  set sections $unit_paths
-} elseif {[dict exists $unit_paths $top]} {
+if {[dict exists $unit_paths $top]} {
   set root [dict get $unit_paths $top]
   dict for {unit path} $unit_paths {
     if {[string first $root $path] == 0} {
       lappend sections $unit [string range $path [string length $root] end]
     }
   }
+} elseif {$top eq "ebr_top" || $block_units} {
+  set sections $unit_paths
 } else {
   set sections [list $top ""]
 }
