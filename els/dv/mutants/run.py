@@ -203,6 +203,12 @@ def proof_tops(header, row, tree):
     return [found.group(1)] if found else []
 
 
+# Proof harnesses wrap a function of a package, so that a row in a function
+# is proved once for every module that calls it
+def harnesses(tree):
+    return sorted((tree / "dv" / "mutants").glob("*.sv"))
+
+
 def prove_row(original, tree, folder, row, tops, options):
     """Proves the mutant tree equal to the original on the row's build with
     eqy, one run per module. Only runs that end and report success prove."""
@@ -217,8 +223,10 @@ def prove_row(original, tree, folder, row, tops, options):
         proof.mkdir(parents=True)
         sections = []
         for section, root in (("gold", original), ("gate", tree)):
-            files = " ".join(str((root / name).resolve()) for name in names)
+            paths = [root / name for name in names] + harnesses(root)
+            files = " ".join(str(path.resolve()) for path in paths)
             sections.append(f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n")
+        sections.append("[strategy sat]\nuse sat\ndepth 5\n")
         sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
         (proof / "equivalence.eqy").write_text("\n".join(sections))
         with open(proof / "eqy.log", "w") as log:
