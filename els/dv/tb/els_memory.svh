@@ -465,13 +465,16 @@ class els_memory_side;
   // --------------------------------------------------------------------------
   // Drain port
   // --------------------------------------------------------------------------
-  // Returns whether the drain is accepted in this cycle and applies it
+  // Returns whether the drain is accepted in this cycle and applies it. A
+  // write leaves its line in the writer's cache with write permission, so a
+  // later write of another agent takes it away with a line loss.
   function bit drain(int unsigned hart, bit valid, longint unsigned address,
                      longint unsigned data, bit [7:0] mask, ref longint unsigned order);
     if (!valid) return 1'b0;
     if (!random.chance(knobs.drain_ready_permille)) return 1'b0;
     if (!can_write(int'(hart), els_line(address))) return 1'b0;
     order = apply_write(int'(hart), address, data, mask);
+    side[hart].lines[els_line(address)] = 1'b1;
     return 1'b1;
   endfunction
 
@@ -496,6 +499,7 @@ class els_memory_side;
       NONSPEC_UNLOCKING_WRITE: begin
         if (!can_write(int'(hart), line)) return 1'b0;
         request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
+        s.lines[line] = 1'b1;
         s.locked = 1'b0;
       end
       NONSPEC_LR_READ: begin
@@ -509,6 +513,7 @@ class els_memory_side;
                           !random.chance(knobs.sc_fail_permille);
         if (request.success) begin
           request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
+          s.lines[line] = 1'b1;
         end
         s.reservation_valid = 1'b0;
       end
