@@ -331,7 +331,11 @@ refill is done. Several may be high in one cycle.
 ``memory_els_line_loss_i`` carries one line address (physical address bits
 [``PADDR_W``-1:6]) per cycle. The memory side sends a loss for every line
 that leaves the hart's cache or loses write permission to another agent,
-whatever the reason.
+whatever the reason. A store accepted on the drain port, an unlocking write
+and a successful conditional write leave their line in the hart's cache
+with write permission, so a later write of that line by another agent is
+always presented as a loss. A load that forwarded from its own store relies
+on this loss when the store has drained and the load is not yet bound.
 
 3.9 Drain
 ---------
