@@ -30,7 +30,6 @@ TOOLS_DIR        := $(abspath ../tools)
 # ------------------------------------------------------------------------------
 RTL_SOURCES_large := -f rtl/large.f -f dv/macros.f
 RTL_SOURCES_small := -f rtl/small.f
-RTL_SOURCES_layout := -f rtl/layout.f -f dv/macros.f
 MACRO_MODELS_large = $(shell sed -e 's://.*::' dv/macros.f)
 MACRO_CELLS_large  = $(basename $(notdir $(MACRO_MODELS_large)))
 
@@ -112,7 +111,7 @@ help:
 	@echo "make mutant-proofs  equivalence proofs of mutant rows"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
-lint: lint-format $(addprefix lint-,$(BUILDS) layout)
+lint: lint-format $(addprefix lint-,$(BUILDS))
 
 # Every RTL file and bound checker must be left unchanged by the formatter
 lint-format:
