@@ -112,17 +112,20 @@ No. Property                                Checks            Engine           D
 3   No live tag is handed out again         ``next_tag``,     smtbmc yices,    unbounded     reuse
                                             tags of each      1-step induction
                                             group
-4   The restore carries the map and         restore pulse     smtbmc yices,    unbounded     restore_map
-    free-list head right after the          expected, map,    1-step induction
+4   The restore carries the map and         restore pulse     smtbmc yices,    unbounded,    restore_map
+    free-list head right after the          expected, map,    1-step induction terms open
     winner's slot, from a checkpoint or by  free-list head
     a walk, or the committed ones after a
     flush
 5   Every tag leaves the queue within       age of each live  smtbmc yices,    unbounded     life_bound, life
-    ``LIFE_BOUND`` = 20 cycles              tag               1-step induction,
-                                                              fairness rules
+    ``LIFE_BOUND`` = 20 cycles              tag               1-step induction
+                                                              and fairness
+                                                              rules
 === ======================================= ================= ================ ============= ================
 
-Properties 1 to 5 hold in every reachable state of their harness. Two
+Properties 1 to 3 and 5 hold in every reachable state of their harness.
+Property 4 does so once every term of section 6.3 has passed, which had
+not happened at the last run (section 10). Two
 bounded tasks of the block harness stay beside them. The ``restore`` task
 checks property 4 on the whole block for 9 steps, which hold a restore
 from the branch's own checkpoint or a flush restore. The ``progress`` task
@@ -332,7 +335,8 @@ The ``restore_depth`` task covers five restores by walk: a replay of
 committed map, one from a checkpoint whose owner has the other tag wrap bit
 than the winner, one from the committed map whose winner has the other wrap
 bit than the head tag, and a replay of 7 entries that crosses the ROB
-wraparound. Each is reached, which shows that the assumptions leave these
+wraparound. Each is reached, the longest replays at steps 13 and 14 and the
+tag wraparounds at step 7, which shows that the assumptions leave these
 walks in the proof.
 
 7. Tag-life proof
@@ -437,10 +441,11 @@ RTL, and the row has no proof.
 10. Results
 ===========
 
-The table gives the results of the last run of ``make formal`` with
-``FORMAL_JOBS`` = 3 and of ``make mutant-proofs``, from before the tag-life
-and restore path proofs were added, and of the first runs of the new
-tasks.
+The table gives the result of each task at its last run. The block tasks
+up to ``wraps`` are from the last complete run of ``make formal`` with
+``FORMAL_JOBS`` = 3, before the life tasks were added. The life tasks, the
+restore tasks and the simulation runs are from their own runs on a machine
+shared with other work (load average 28 to 37 on 8 cores).
 
 =================================== ======================= ==================================
 Task                                Engine                  Result
@@ -451,32 +456,35 @@ oldest, squash, reuse               smtbmc yices            pass, 1-step inducti
 restore                             smtbmc yices            pass, no failure within 9 steps
 progress                            smtbmc yices            pass, no failure within 9 steps
 wraps                               smtbmc yices            cover reached at step 16
-life_bound                          smtbmc yices            pass, 1-step induction (unbounded)
-life                                smtbmc yices            pass, 1-step induction (unbounded)
-restore_map, restore_tags,          smtbmc yices            pass, 1-step induction
-restore_log, restore_rob_pairs
-restore_rob, restore_rob_tags,      smtbmc yices            not finished, see below
-restore_rob_links, restore_chain,
-restore_chain_tags, restore_rename,
-restore_checkpoints,
-restore_covers, restore_walker
-restore_depth                       smtbmc yices            not run in its final form
-formal-sim, 4 seeds x 20,000 cycles simulator               pass, both harnesses
+life_bound                          smtbmc yices            pass, 1-step induction, 2 min
+life                                smtbmc yices            pass, 1-step induction, 1 min 30 s
+restore_tags, restore_rob_tags,     smtbmc yices            pass, 1-step induction, up to 10
+restore_rob_links,                                          min of CPU time each
+restore_rob_pairs
+restore_map, restore_log            smtbmc yices            pass, 1-step induction, on an
+                                                            earlier split of the same terms
+restore_rob, restore_covers,        smtbmc yices            open after 11 to 15 min of CPU
+restore_walker                                              time each, stopped
+restore_chain, restore_chain_tags,  smtbmc yices            not run on the final harness
+restore_rename, restore_checkpoints
+restore_depth                       smtbmc yices            all 5 covers reached, steps 7 to
+                                                            14, 30 s
+formal-sim, 4 seeds x 20,000 cycles simulator               pass, both harnesses, 18 s
 mutant-proofs, row 13               smtbmc yices            pass, 2-step induction
 =================================== ======================= ==================================
 
 ``make formal`` took 6 min 40 s and 6 min 19 s of wall time in two runs on
-three solver processes before the life tasks were added, of which the
-simulation run took under 10 seconds. ``life_bound`` took 2 min and
-``life`` 1 min 30 s of wall time alone on a machine that was shared with
-about 35 other processes, so CI, which gets every job slot, should absorb
-them. Every task of ``make formal`` has a timeout of 600 seconds, and
-``make formal`` fails on any failed, undecided or timed-out task. It is
-part of CI.
+three solver processes before the life tasks were added. Every task of
+``make formal`` has a timeout of 600 seconds, counted from the start of the
+run because sby starts every task at once, and ``make formal`` fails on any
+failed, undecided or timed-out task. On the shared machine a run with
+``FORMAL_JOBS`` = 2 timed out in every task, as did a run of the same tasks
+in another build folder at the same time, so ``make formal`` with the life
+tasks has no passing run yet. It is part of CI, where it gets every job
+slot.
 
 ``make formal-deep`` runs the restore path proofs outside CI, with a timeout
-of 3,600 seconds per task. In their first runs on the shared machine the
-ROB and chain terms were still open after more than 10 minutes each, so
-property 4 over a walk is not yet proved. Until they pass, property 4 rests
-on the 9-step block proof, the map terms that did pass and the simulation
-run of the restore harness.
+of 3,600 seconds per task. Property 4 over a walk is not proved until every
+restore task passes. Until then it rests on the 9-step block proof, the
+restore terms that did pass and the simulation run of the restore harness,
+which asserts every term.
