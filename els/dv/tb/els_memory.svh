@@ -149,6 +149,10 @@ class els_hart_side;
   longint unsigned hold_line;
   longint unsigned hold_start;
 
+  // Defers other writers to an LR's line from the cycle the LR read is
+  // accepted, one cycle before the hold output can rise.
+  bit              defer_at_lr;
+
   // statistics
   int unsigned     hits;
   int unsigned     misses;
@@ -506,6 +510,11 @@ class els_memory_side;
         request.read_data   = memory.read_word(request.address);
         s.reservation_valid = 1'b1;
         s.reservation_line  = line;
+        if (s.defer_at_lr) begin
+          s.hold_valid = 1'b1;
+          s.hold_line  = line;
+          s.hold_start = els_cycle + 1;
+        end
       end
       NONSPEC_CONDITIONAL_WRITE: begin
         if (!can_write(int'(hart), line)) return 1'b0;
