@@ -458,13 +458,14 @@ progress                            smtbmc yices            pass, no failure wit
 wraps                               smtbmc yices            cover reached at step 16
 life_bound                          smtbmc yices            pass, 1-step induction, 2 min
 life                                smtbmc yices            pass, 1-step induction, 1 min 30 s
-restore_tags, restore_rob_tags,     smtbmc yices            pass, 1-step induction, up to 10
-restore_rob_links,                                          min of CPU time each
+restore_tags, restore_rob,          smtbmc yices            pass, 1-step induction, up to 15
+restore_rob_tags,                                           min of CPU time each
+restore_rob_links,
 restore_rob_pairs
 restore_map, restore_log            smtbmc yices            pass, 1-step induction, on an
                                                             earlier split of the same terms
-restore_rob, restore_covers,        smtbmc yices            open after 11 to 15 min of CPU
-restore_walker                                              time each, stopped
+restore_covers, restore_walker      smtbmc yices            open after 24 min of CPU time
+                                                            each, stopped
 restore_chain, restore_chain_tags,  smtbmc yices            not run on the final harness
 restore_rename, restore_checkpoints
 restore_depth                       smtbmc yices            all 5 covers reached, steps 7 to
