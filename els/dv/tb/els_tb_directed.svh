@@ -11,7 +11,8 @@ function automatic bit directed_test(string name);
     "queue_wrap", "violation_pipes", "forward_sizes", "measure_latency", "throughput",
     "fence_io", "atomics", "control_fields", "flush_atomic", "model_fill_l2",
     "model_kill_after_replay", "model_search_bypass", "model_l3_search", "model_forward_drain",
-    "loss_timing", "fence_between_loads": return 1'b1;
+    "loss_timing", "fence_between_loads",
+    "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -833,6 +834,7 @@ task automatic test_flush_atomic();
 endtask
 
 `include "els_tb_model_cases.svh"
+`include "els_tb_mutant_cases.svh"
 
 // ============================================================================
 // Dispatch of the directed tests
@@ -863,6 +865,10 @@ task automatic run_directed(string name);
     "model_forward_drain":     fork test_model_forward_drain(); join
     "loss_timing":             fork test_loss_timing(); join
     "fence_between_loads":     fork test_fence_between_loads(); join
+    "hold_agent":              fork test_hold_agent(); join
+    "counter_carry":           fork test_counter_carry(); join
+    "park_neighbours":         fork test_park_neighbours(); join
+    "barrier_kinds":           fork test_barrier_kinds(); join
     default: ;
   endcase
 endtask
