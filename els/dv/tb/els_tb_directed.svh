@@ -12,6 +12,7 @@ function automatic bit directed_test(string name);
     "fence_io", "atomics", "control_fields", "flush_atomic", "model_fill_l2",
     "model_kill_after_replay", "model_search_bypass", "model_l3_search", "model_forward_drain",
     "loss_timing", "fence_between_loads",
+    "younger_load_amo", "sc_reservation", "io_order", "measure_loss",
     "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
     default: return 1'b0;
   endcase
@@ -834,6 +835,7 @@ task automatic test_flush_atomic();
 endtask
 
 `include "els_tb_model_cases.svh"
+`include "els_tb_atomic_cases.svh"
 `include "els_tb_mutant_cases.svh"
 
 // ============================================================================
@@ -865,6 +867,10 @@ task automatic run_directed(string name);
     "model_forward_drain":     fork test_model_forward_drain(); join
     "loss_timing":             fork test_loss_timing(); join
     "fence_between_loads":     fork test_fence_between_loads(); join
+    "younger_load_amo":        fork test_younger_load_amo(); join
+    "sc_reservation":          fork test_sc_reservation(); join
+    "io_order":                fork test_io_order(); join
+    "measure_loss":            fork test_measure_loss(); join
     "hold_agent":              fork test_hold_agent(); join
     "counter_carry":           fork test_counter_carry(); join
     "park_neighbours":         fork test_park_neighbours(); join
