@@ -371,9 +371,9 @@ one response (valid, data in byte lanes, success, fault) in a later cycle.
 access fault on the operation. The memory side keeps the line of a locked
 read from other agents until its unlocking write.
 
-``els_memory_reservation_hold_o`` is registered. It is valid for at most 64
-cycles from the cycle after an LR read is accepted, or until the reservation
-is cleared, and names the reserved line. The memory side should defer
+``els_memory_reservation_hold_o`` is registered. It is valid from the cycle
+after an LR read is accepted for 64 cycles, or until the reservation is
+cleared if that comes first, and names the reserved line. The memory side should defer
 probes of that line while it is valid.
 
 3.11 Register port
