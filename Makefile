@@ -14,7 +14,7 @@ BLOCKS := ebr els
 # prints the gap instead of passing over it.
 CHECKS         := lint elab mutants test coverage formal
 CHECKS_ebr     := lint elab mutants test coverage formal
-CHECKS_els     := lint elab test
+CHECKS_els     := lint elab mutants test
 
 .PHONY: help check $(CHECKS) synth pnr gate model regress
 
