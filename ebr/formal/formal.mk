@@ -41,11 +41,13 @@ formal: formal-proofs formal-sim
 
 # Any failed, undecided or timed-out task gives a nonzero exit. The proof
 # files name their sources relative to their own folder, so they run from
-# there.
+# there. Each task is its own run, so that its time limit starts with the
+# task and not with the first task of a queue.
 formal-proofs:
 	mkdir -p $(FORMAL_DIR)
-	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
-	  ebr_formal.sby $(FORMAL_TASKS)
+	cd formal && printf '%s\n' $(FORMAL_TASKS) | \
+	  xargs -P $(FORMAL_JOBS) -I{} sby -f --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
+	  ebr_formal.sby {}
 
 # The restore path proofs take longer than CI allows and run outside it
 formal-deep:
