@@ -16,7 +16,7 @@ CHECKS         := lint elab mutants test coverage formal
 CHECKS_ebr     := lint elab mutants test coverage formal
 CHECKS_els     := lint elab mutants test
 
-.PHONY: help check $(CHECKS) synth pnr gate model regress
+.PHONY: help check $(CHECKS)
 
 help:
 	@echo "make check   every check of every block, as CI runs it"
@@ -33,8 +33,17 @@ $(CHECKS):
 	    echo "$(block): no $@ target yet (see $(block)/README.rst)";)) \
 	exit $$status
 
-# Release and long-run targets, outside CI
-synth pnr gate model regress:
+# Release and long-run targets, outside CI, in every block that has them
+OUTSIDE_CI     := synth pnr gate model regress formal-deep
+OUTSIDE_CI_ebr := synth pnr gate regress formal-deep
+OUTSIDE_CI_els := synth model
+
+.PHONY: $(OUTSIDE_CI)
+
+$(OUTSIDE_CI):
 	@status=0; \
-	$(foreach block,$(BLOCKS),$(MAKE) -C $(block) $@ || status=1;) \
+	$(foreach block,$(BLOCKS),\
+	  $(if $(filter $@,$(OUTSIDE_CI_$(block))),\
+	    $(MAKE) -C $(block) $@ || status=1;,\
+	    echo "$(block): no $@ target";)) \
 	exit $$status
