@@ -372,9 +372,11 @@ access fault on the operation. The memory side keeps the line of a locked
 read from other agents until its unlocking write.
 
 ``els_memory_reservation_hold_o`` is registered. It is valid from the cycle
-after an LR read is accepted for 64 cycles, or until the reservation is
-cleared if that comes first, and names the reserved line. The memory side should defer
-probes of that line while it is valid.
+after an LR read is accepted for 64 cycles, and falls in the cycle after the
+reservation is cleared if that comes first. It names the reserved line. The
+memory side should defer probes of that line from the cycle it accepts the
+LR read, one cycle before the output rises, and then while the output is
+valid.
 
 3.11 Register port
 ------------------
@@ -541,8 +543,9 @@ The commit limit is the ROB index of the oldest load-queue entry in the
 union of:
 
 * the entries that have not performed (barriers as in section 5.1),
-* the candidate masks of every violation search from its S4 cycle on,
-* the matching loads of every line loss from its cycle *c+1* on,
+* the candidate mask of every violation search in its S4 cycle,
+* the performed loads of a lost line in cycle *c+1*, and those of them
+  that still have an ordering predecessor in cycle *c+2*,
 * the load of an outstanding replay, until a kill that squashes it.
 
 The limit is valid when the union is not empty. It is registered, so it
