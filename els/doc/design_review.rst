@@ -62,7 +62,9 @@ here is a line of ``dv/tests/regression.list`` on both builds.
      - An operation whose first request was accepted is irrevocable, and
        head performing keeps the core from flushing for an interrupt until
        it commits.
-     - ``flush_atomic`` (flush in each cycle of an AMO, LR, SC and I/O load)
+     - ``flush_atomic`` (flush in each cycle of an AMO, LR, SC and I/O load),
+       and ``litmus_counters`` (AMO and LR/SC counters of every hart under
+       random kills and flushes)
    * - LR-5
      - The commit limit froze while any check was in flight, and released a
        replayed load one cycle before its kill could arrive.
@@ -71,7 +73,9 @@ here is a line of ``dv/tests/regression.list`` on both builds.
        every check in flight and at or below a replayed load until a kill
        covers it.
      - ``model_kill_after_replay`` (kill one and two cycles after a
-       replay), ``throughput``, and case MC-2 of the pipeline model
+       replay), ``measure_loss`` (loads commit at full rate with both store
+       pipes busy and a line loss every cycle), and case MC-2 of the
+       pipeline model
    * - LR-6
      - An oldest pick per store pipe over 128 entries followed by a ROB-age
        compare of the picks took about 3.2 ns.
@@ -84,8 +88,8 @@ here is a line of ``dv/tests/regression.list`` on both builds.
      - medium
      - r or i in the successor set makes a barrier, and w or o in the
        predecessor set waits for the drain.
-     - ``fence_io`` (I/O store, FENCE o,i and I/O load, in order at the
-       memory side)
+     - ``fence_io`` and ``io_order`` (I/O store, FENCE o,i and I/O load, in
+       order at the memory side, also with the store held at the drain port)
    * - LR-8
      - Output flops reset to their in-reset values, so the first cycle
        after reset could not take a full group.
