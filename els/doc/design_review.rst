@@ -11,11 +11,12 @@ Eindhoven-LSU design review
 
 The plan was reviewed before design work by a reviewer who had only the
 requirements and the plan. Rows LR-1 to LR-8 are its findings, all fixed in
-the plan before the RTL was written. Rows AR-1 to AR-6 were found while the
-interfaces and units were written, by reading the plan against concrete
-cases and by the first top-level runs. The table gives each failing case,
-its severity, the fix, and the test or run that covers it. A test named
-here is a line of ``dv/tests/regression.list`` on both builds.
+the plan before the RTL was written. Rows AR-1 to AR-8 were found while the
+interfaces and units were written and the first top-level runs were made,
+by reading the plan against concrete cases and by the tests. The table
+gives each failing case, its severity, the fix, and the test or run that
+covers it. A test named here is a line of ``dv/tests/regression.list`` on
+both builds unless a build is named.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -148,3 +149,23 @@ here is a line of ``dv/tests/regression.list`` on both builds.
      - The store queue marks an AMO or SC entry committed once the ROB head
        passes it, so kills never reach it.
      - ``flush_atomic`` and ``atomics``
+   * - AR-7
+     - A hart forwards to a fenced load from its own store, the store drains,
+       another hart writes the line, and the fence then performs. With a
+       memory side that keeps no copy of a drained line, no loss arrives and
+       the load commits the overwritten value (fenced CoWR).
+     - high
+     - The specification states that a drained store, an unlocking write
+       and a successful conditional write leave their line with the hart
+       with write permission, so the other write always comes as a loss.
+     - ``litmus_cowr`` (seed 805, 200 iterations, on the small build) and
+       the perform-window checker on every test
+   * - AR-8
+     - A competing write lands in the cycle an LR read is accepted, one cycle
+       before the hold output rises, and clears the reservation every time,
+       so an LR/SC loop never succeeds.
+     - medium
+     - The memory side defers probes of the reserved line from the cycle it
+       accepts the LR read.
+     - ``sc_reservation`` (an LR/SC loop against a hart that writes the
+       same line) and ``hold_agent``
