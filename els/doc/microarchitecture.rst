@@ -127,7 +127,11 @@ specification hold, drives the non-speculative port, and presents its result
 on ``atomic_load_queue_result_q`` until ``load_queue_atomic_taken_l1``. From
 acceptance of its first request until the operation retires it drives
 ``atomic_irrevocable_q``, which the queues exclude from every squash, and
-``atomic_head_performing_q``.
+``atomic_head_performing_q``. The flop rises only in the cycle after the
+acceptance, so both queues also read the non-speculative request and its
+ready, and keep the head entry of the operation through a kill in the
+acceptance cycle itself. A release of the store entry that meets a kill
+squashing it is dropped.
 
 3. Unit boundaries
 ==================
@@ -242,6 +246,7 @@ Signal                           From        To                      Stage Conte
 ``atomic_load_queue_result_q``   atomic      load queue              flop  result, held until taken
 ``load_queue_atomic_taken_l1``   load queue  atomic                  L1    result is in the last pipe's L1
 ``atomic_irrevocable_q``         atomic      load queue, store queue flop  entries no kill or flush may squash
+``atomic_nonspec_request_q``     atomic      load queue, store queue flop  request on the non-speculative port, with the port's ready for the acceptance cycle
 ================================ =========== ======================= ===== =====================================================================================================
 
 3.8 Register block
