@@ -49,13 +49,8 @@ module els_tb;
   logic                                             csr_ready              [HARTS];
   csr_response_t                                    csr_response           [HARTS];
 
-  // A build with ELS_MODEL_DUT runs the behavioral unit instead
   for (genvar hart = 0; hart < HARTS; hart++) begin : g_hart
-`ifdef ELS_MODEL_DUT
-    els_model_top u_dut (
-`else
     els_top u_dut (
-`endif
       .clk_i                            (clk_i),
       .rst_ni                           (rst_n[hart]),
       .core_els_dispatch_i              (dispatch[hart]),
