@@ -18,6 +18,15 @@ CHECKS_els     := lint elab mutants test
 
 .PHONY: help check $(CHECKS)
 
+# Runs target $(2) in every block whose list $(1)_<block> names it, and
+# prints message $(3) for each block that has no such target
+in_blocks = status=0; \
+  $(foreach block,$(BLOCKS),\
+    $(if $(filter $(2),$($(1)_$(block))),\
+      $(MAKE) -C $(block) $(2) || status=1;,\
+      echo "$(block): $(3)";)) \
+  exit $$status
+
 help:
 	@echo "make check   every check of every block, as CI runs it"
 	@echo "make TARGET  one target in every block that has it: $(CHECKS)"
@@ -26,12 +35,7 @@ help:
 check: $(CHECKS)
 
 $(CHECKS):
-	@status=0; \
-	$(foreach block,$(BLOCKS),\
-	  $(if $(filter $@,$(CHECKS_$(block))),\
-	    $(MAKE) -C $(block) $@ || status=1;,\
-	    echo "$(block): no $@ target yet (see $(block)/README.rst)";)) \
-	exit $$status
+	@$(call in_blocks,CHECKS,$@,no $@ target yet (see the block's README.rst))
 
 # Release and long-run targets, outside CI, in every block that has them
 OUTSIDE_CI     := synth pnr gate model regress formal-deep
@@ -41,9 +45,4 @@ OUTSIDE_CI_els := synth model
 .PHONY: $(OUTSIDE_CI)
 
 $(OUTSIDE_CI):
-	@status=0; \
-	$(foreach block,$(BLOCKS),\
-	  $(if $(filter $@,$(OUTSIDE_CI_$(block))),\
-	    $(MAKE) -C $(block) $@ || status=1;,\
-	    echo "$(block): no $@ target";)) \
-	exit $$status
+	@$(call in_blocks,OUTSIDE_CI,$@,no $@ target)
