@@ -43,17 +43,17 @@ formal: formal-proofs formal-sim
 # files name their sources relative to their own folder, so they run from
 # there. Each task is its own run, so that its time limit starts with the
 # task and not with the first task of a queue.
+sby_tasks = cd formal && printf '%s\n' $(2) | \
+            xargs -P $(FORMAL_JOBS) -I{} sby -f --prefix $(abspath $(FORMAL_DIR))/$(1) $(1).sby {}
+
 formal-proofs:
 	mkdir -p $(FORMAL_DIR)
-	cd formal && printf '%s\n' $(FORMAL_TASKS) | \
-	  xargs -P $(FORMAL_JOBS) -I{} sby -f --prefix $(abspath $(FORMAL_DIR))/ebr_formal \
-	  ebr_formal.sby {}
+	$(call sby_tasks,ebr_formal,$(FORMAL_TASKS))
 
 # The restore path proofs take longer than CI allows and run outside it
 formal-deep:
 	mkdir -p $(FORMAL_DIR)
-	cd formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(FORMAL_DIR))/ebr_restore \
-	  ebr_restore.sby $(RESTORE_TASKS)
+	$(call sby_tasks,ebr_restore,$(RESTORE_TASKS))
 
 formal-sim:
 	$(if $(SIM_RUN),,$(error formal-sim needs the simulator command SIM_RUN))
