@@ -267,11 +267,16 @@ class els_memory_side;
     return 1'b1;
   endfunction
 
+  // A hart's write leaves its line in its cache with write permission, so a
+  // later write of another agent takes it away with a line loss.
   function longint unsigned apply_write(int writer, longint unsigned address,
                                         longint unsigned data, bit [7:0] mask);
     longint unsigned line = els_line(address);
     foreach (side[hart]) begin
-      if (hart == writer) continue;
+      if (hart == writer) begin
+        side[hart].lines[line] = 1'b1;
+        continue;
+      end
       if (side[hart].lines.exists(line)) void'(side[hart].take_loss(line));
       if (side[hart].reservation_valid && side[hart].reservation_line == line) begin
         side[hart].reservation_valid = 1'b0;
@@ -469,16 +474,13 @@ class els_memory_side;
   // --------------------------------------------------------------------------
   // Drain port
   // --------------------------------------------------------------------------
-  // Returns whether the drain is accepted in this cycle and applies it. A
-  // write leaves its line in the writer's cache with write permission, so a
-  // later write of another agent takes it away with a line loss.
+  // Returns whether the drain is accepted in this cycle and applies it
   function bit drain(int unsigned hart, bit valid, longint unsigned address,
                      longint unsigned data, bit [7:0] mask, ref longint unsigned order);
     if (!valid) return 1'b0;
     if (!random.chance(knobs.drain_ready_permille)) return 1'b0;
     if (!can_write(int'(hart), els_line(address))) return 1'b0;
     order = apply_write(int'(hart), address, data, mask);
-    side[hart].lines[els_line(address)] = 1'b1;
     return 1'b1;
   endfunction
 
@@ -503,7 +505,6 @@ class els_memory_side;
       NONSPEC_UNLOCKING_WRITE: begin
         if (!can_write(int'(hart), line)) return 1'b0;
         request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
-        s.lines[line] = 1'b1;
         s.locked = 1'b0;
       end
       NONSPEC_LR_READ: begin
@@ -522,7 +523,6 @@ class els_memory_side;
                           !random.chance(knobs.sc_fail_permille);
         if (request.success) begin
           request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
-          s.lines[line] = 1'b1;
         end
         s.reservation_valid = 1'b0;
       end
