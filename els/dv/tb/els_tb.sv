@@ -822,6 +822,8 @@ module els_tb;
       default: begin
         if (!directed_test(name)) els_fail($sformatf("unknown test %s", name));
         directed_knobs(name);
+        if (reset_case(name)) reset_case_knobs(name);
+        if (coverage_case(name)) coverage_case_knobs(name);
       end
     endcase
   endfunction

@@ -14,7 +14,7 @@ function automatic bit directed_test(string name);
     "loss_timing", "fence_between_loads",
     "younger_load_amo", "sc_reservation", "io_order", "measure_loss",
     "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
-    default: return 1'b0;
+    default: return reset_case(name) || coverage_case(name);
   endcase
 endfunction
 
@@ -837,6 +837,8 @@ endtask
 `include "els_tb_model_cases.svh"
 `include "els_tb_atomic_cases.svh"
 `include "els_tb_mutant_cases.svh"
+`include "els_tb_reset_cases.svh"
+`include "els_tb_coverage_cases.svh"
 
 // ============================================================================
 // Dispatch of the directed tests
@@ -875,6 +877,9 @@ task automatic run_directed(string name);
     "counter_carry":           fork test_counter_carry(); join
     "park_neighbours":         fork test_park_neighbours(); join
     "barrier_kinds":           fork test_barrier_kinds(); join
-    default: ;
+    default: begin
+      if (reset_case(name)) run_reset_case(name);
+      else if (coverage_case(name)) run_coverage_case(name);
+    end
   endcase
 endtask
