@@ -14,7 +14,7 @@ function automatic bit directed_test(string name);
     "loss_timing", "fence_between_loads",
     "younger_load_amo", "sc_reservation", "io_order", "measure_loss",
     "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
-    default: return reset_case(name) || coverage_case(name);
+    default: return reset_case(name) || coverage_case(name) || corner_case(name);
   endcase
 endfunction
 
@@ -839,6 +839,7 @@ endtask
 `include "els_tb_mutant_cases.svh"
 `include "els_tb_reset_cases.svh"
 `include "els_tb_coverage_cases.svh"
+`include "els_tb_corner_cases.svh"
 
 // ============================================================================
 // Dispatch of the directed tests
@@ -880,6 +881,7 @@ task automatic run_directed(string name);
     default: begin
       if (reset_case(name)) run_reset_case(name);
       else if (coverage_case(name)) run_coverage_case(name);
+      else if (corner_case(name)) run_corner_case(name);
     end
   endcase
 endtask
