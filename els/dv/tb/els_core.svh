@@ -48,6 +48,10 @@ class els_core;
   els_op             last_instance[longint unsigned];
   els_op             drain_pending[$];
 
+  // operations whose non-speculative access was answered with a fault
+  bit                nonspec_faulted[longint unsigned];
+  longint unsigned   fault_trap_cycle;
+
   // ==========================================================================
   // Inputs seen this cycle
   // ==========================================================================
@@ -161,6 +165,8 @@ class els_core;
     by_rob.delete();
     replay_answers.delete();
     drain_pending.delete();
+    nonspec_faulted.delete();
+    fault_trap_cycle   = 0;
     replay_outstanding = 0;
     reference.reset();
     window.reset();
@@ -302,6 +308,7 @@ class els_core;
     if (at_writeback && op.kind inside {OP_AMO, OP_LR, OP_SC} && els_is_io(op.address)) begin
       return EXCEPTION_ACCESS_FAULT;
     end
+    if (at_writeback && nonspec_faulted.exists(op.rob)) return EXCEPTION_ACCESS_FAULT;
     return EXCEPTION_NONE;
   endfunction
 
@@ -409,9 +416,12 @@ class els_core;
     longint unsigned new_load_tail  = load_tail;
     longint unsigned new_store_tail = store_tail;
     els_op           head;
+    bit              keep_head;
 
     if (flush) first = rob_head;
     head = head_op();
+    keep_head = head != null && head.nonspec_requests != 0 &&
+                !(trap && nonspec_faulted.exists(head.rob));
     if (trap) begin
       restart       = head_op().position + 1;
       restart_known = 1'b1;
@@ -421,7 +431,7 @@ class els_core;
 
       // An operation whose first access was accepted stays, and the program
       // goes on after it
-      if (op.rob < first || (op == head && op.nonspec_requests != 0)) begin
+      if (op.rob < first || (op == head && keep_head)) begin
         kept.push_back(op);
         if (op.rob >= first && !restart_known) begin
           restart       = op.position + 1;
@@ -449,7 +459,7 @@ class els_core;
       end
     end
     rob        = kept;
-    if (head != null && head.nonspec_requests != 0 && first <= head.rob) first = head.rob + 1;
+    if (keep_head && first <= head.rob) first = head.rob + 1;
     if (first < rob_tail) rob_tail = first;
     load_tail  = new_load_tail;
     store_tail = new_store_tail;
@@ -501,7 +511,7 @@ class els_core;
                          hart, head.describe(), head.accept_cycle));
     end
     if (head_performing && (head == null || head.nonspec_requests == 0) &&
-        els_cycle > last_commit_cycle + 1) begin
+        els_cycle > last_commit_cycle + 1 && els_cycle > fault_trap_cycle + 1) begin
       els_fail($sformatf("hart %0d: head performing high with no accepted access at the head",
                          hart));
     end
@@ -512,9 +522,10 @@ class els_core;
 
     // trap at the head
     if (head != null && rob.size() != 0 && rob[0] == head && head.exception && head.complete() &&
-        !head_irrevocable() && !commit_hold) begin
+        (!head_irrevocable() || nonspec_faulted.exists(head.rob)) && !commit_hold) begin
       traps++;
       flushes++;
+      if (nonspec_faulted.exists(head.rob)) fault_trap_cycle = els_cycle;
       apply_kill(rob_head, 1'b1, 1'b1, 1'b1);
       return 1'b1;
     end
@@ -674,6 +685,11 @@ class els_core;
       OP_SC:   expected = NONSPEC_CONDITIONAL_WRITE;
       default: expected = NONSPEC_IO_READ;
     endcase
+    if (nonspec_faulted.exists(op.rob)) begin
+      els_fail($sformatf("hart %0d: non-speculative %s for %s after a fault answer", hart,
+                         request.kind.name(), op.describe()));
+    end
+    if (request.fault) nonspec_faulted[op.rob] = 1'b1;
     if (op.nonspec_requests == 0) op.accept_cycle = els_cycle;
     op.nonspec_requests++;
     if (request.kind != expected || request.address != op.address ||

@@ -108,6 +108,7 @@ class els_nonspec;
   longint unsigned read_data;
   longint unsigned write_sequence;
   bit              success;
+  bit              fault;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -168,13 +169,18 @@ class els_hart_side;
   int              force_answer;
   bit              force_fill_now;
   bit              force_refill_now;
+  bit              force_nonspec_fault;
+  int unsigned     nonspec_ready_delay;
+  int              nonspec_latency;
+  int unsigned     nonspec_waited;
 
   function new(els_knobs knobs, longint unsigned seed, int unsigned hart, int unsigned handles);
     this.knobs   = knobs;
     this.hart    = hart;
     this.handles = handles;
-    random       = new(seed);
-    force_answer = -1;
+    random          = new(seed);
+    force_answer    = -1;
+    nonspec_latency = -1;
     reset();
   endfunction
 
@@ -195,6 +201,7 @@ class els_hart_side;
     refill_valid      = 1'b0;
     force_fill_now    = 1'b0;
     force_refill_now  = 1'b0;
+    nonspec_waited    = 0;
   endfunction
 
   function longint unsigned page(longint unsigned address);
@@ -231,6 +238,8 @@ class els_memory_side;
   int unsigned        harts;
   int unsigned        other_writes;
   int unsigned        deferred_writes;
+  int unsigned        nonspec_fault_permille;
+  int unsigned        nonspec_faults;
 
   function new(els_knobs knobs, longint unsigned seed, int unsigned harts, int unsigned handles);
     this.knobs = knobs;
@@ -493,47 +502,62 @@ class els_memory_side;
     bit [7:0]        mask;
 
     if (s.outstanding != null) return 1'b0;
+    if (s.nonspec_ready_delay != 0 && s.nonspec_waited++ < s.nonspec_ready_delay) return 1'b0;
     if (!random.chance(knobs.nonspec_ready_permille)) return 1'b0;
+    if (request.kind inside {NONSPEC_LOCKED_READ, NONSPEC_UNLOCKING_WRITE,
+                             NONSPEC_CONDITIONAL_WRITE} && !can_write(int'(hart), line)) begin
+      return 1'b0;
+    end
+    s.nonspec_waited = 0;
     mask = 8'(((1 << request.size) - 1) << (request.address & 7));
-    case (request.kind)
-      NONSPEC_LOCKED_READ: begin
-        if (!can_write(int'(hart), line)) return 1'b0;
-        request.read_data = memory.read_word(request.address);
-        s.locked          = 1'b1;
-        s.locked_line     = line;
-      end
-      NONSPEC_UNLOCKING_WRITE: begin
-        if (!can_write(int'(hart), line)) return 1'b0;
-        request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
-        s.locked = 1'b0;
-      end
-      NONSPEC_LR_READ: begin
-        request.read_data   = memory.read_word(request.address);
-        s.reservation_valid = 1'b1;
-        s.reservation_line  = line;
-        if (s.defer_at_lr) begin
-          s.hold_valid = 1'b1;
-          s.hold_line  = line;
-          s.hold_start = els_cycle + 1;
+
+    // A fault answer leaves memory and the reservation alone and ends a lock
+    request.fault = s.force_nonspec_fault ||
+                    (nonspec_fault_permille != 0 && random.chance(nonspec_fault_permille));
+    s.force_nonspec_fault = 1'b0;
+    if (request.fault) begin
+      nonspec_faults++;
+      if (request.kind == NONSPEC_UNLOCKING_WRITE) s.locked = 1'b0;
+      if (request.kind == NONSPEC_CONDITIONAL_WRITE) s.reservation_valid = 1'b0;
+    end else begin
+      case (request.kind)
+        NONSPEC_LOCKED_READ: begin
+          request.read_data = memory.read_word(request.address);
+          s.locked          = 1'b1;
+          s.locked_line     = line;
         end
-      end
-      NONSPEC_CONDITIONAL_WRITE: begin
-        if (!can_write(int'(hart), line)) return 1'b0;
-        request.success = s.reservation_valid && s.reservation_line == line &&
-                          !random.chance(knobs.sc_fail_permille);
-        if (request.success) begin
+        NONSPEC_UNLOCKING_WRITE: begin
           request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
+          s.locked = 1'b0;
         end
-        s.reservation_valid = 1'b0;
-      end
-      NONSPEC_IO_READ: begin
-        request.read_data = memory.read_word(request.address);
-      end
-      default: ;
-    endcase
+        NONSPEC_LR_READ: begin
+          request.read_data   = memory.read_word(request.address);
+          s.reservation_valid = 1'b1;
+          s.reservation_line  = line;
+          if (s.defer_at_lr) begin
+            s.hold_valid = 1'b1;
+            s.hold_line  = line;
+            s.hold_start = els_cycle + 1;
+          end
+        end
+        NONSPEC_CONDITIONAL_WRITE: begin
+          request.success = s.reservation_valid && s.reservation_line == line &&
+                            !random.chance(knobs.sc_fail_permille);
+          if (request.success) begin
+            request.write_sequence = apply_write(int'(hart), request.address, request.data, mask);
+          end
+          s.reservation_valid = 1'b0;
+        end
+        NONSPEC_IO_READ: begin
+          request.read_data = memory.read_word(request.address);
+        end
+        default: ;
+      endcase
+    end
     request.accept_cycle = els_cycle;
-    request.due_cycle    = els_cycle + 1 + random.below(knobs.nonspec_latency_max);
-    s.outstanding        = request;
+    if (s.nonspec_latency > 0) request.due_cycle = els_cycle + s.nonspec_latency;
+    else request.due_cycle = els_cycle + 1 + random.below(knobs.nonspec_latency_max);
+    s.outstanding = request;
     return 1'b1;
   endfunction
 

@@ -537,7 +537,7 @@ module els_tb;
           nonspec_response[hart].valid   = 1'b1;
           nonspec_response[hart].data    = done.read_data;
           nonspec_response[hart].success = done.success;
-          nonspec_response[hart].fault   = 1'b0;
+          nonspec_response[hart].fault   = done.fault;
         end
       end
     end
@@ -779,12 +779,49 @@ module els_tb;
     return (offset >= HALF_PERIOD) ? offset + 1 : offset;
   endfunction
 
-  // Each reset takes the next hart in turn, alone
-  task automatic reset_storm(int unsigned gap_min, int unsigned gap_max);
+  // Resets every active hart, on one pair of edges or each in its own
+  // window. Every window starts before the first one ends, so they overlap.
+  // The draws are made before the fork to keep both simulators alike.
+  task automatic reset_harts(bit together);
+    int unsigned start[HARTS];
+    int unsigned fall[HARTS];
+    int unsigned length[HARTS];
+    int unsigned rise[HARTS];
+    for (int hart = 0; hart < int'(active_harts); hart++) begin
+      start[hart]  = (together || hart == 0) ? 0 : reset_random.range(0, 2);
+      fall[hart]   = (together && hart != 0) ? fall[0] : reset_offset();
+      length[hart] = (together && hart != 0) ? length[0] : reset_random.range(3, 6);
+      rise[hart]   = (together && hart != 0) ? rise[0] : reset_offset();
+    end
+    for (int hart = 0; hart < int'(active_harts); hart++) begin
+      automatic int unsigned index = hart;
+      fork
+        begin
+          repeat (start[index]) @(posedge clk_i);
+          repeat (fall[index]) #1;
+          rst_n[index] = 1'b0;
+          @(negedge clk_i);
+          repeat (length[index]) @(posedge clk_i);
+          repeat (rise[index]) #1;
+          rst_n[index] = 1'b1;
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Each reset takes the next hart in turn, alone, or with the given chance
+  // every hart together or in overlapping windows
+  task automatic reset_storm(int unsigned gap_min, int unsigned gap_max,
+                             int unsigned all_permille = 0);
     int unsigned count = 0;
     forever begin
       int unsigned hart;
       repeat (reset_random.range(gap_min, gap_max)) @(posedge clk_i);
+      if (all_permille != 0 && reset_random.chance(all_permille)) begin
+        reset_harts(reset_random.chance(500));
+        continue;
+      end
       hart = count++ % active_harts;
       repeat (reset_offset()) #1;
       rst_n[hart] = 1'b0;
