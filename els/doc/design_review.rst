@@ -98,7 +98,11 @@ both builds unless a build is named.
      - Outputs reset to their post-reset values and the synchronized reset
        forces the in-reset values with one gate each.
      - ``random_reset`` (a full group and a register access in the first
-       cycle after reset, and reset in mid-traffic)
+       cycle after reset, and reset in mid-traffic), ``reset_first_cycle``
+       (the group and register access, then an issue on every pipe and
+       port, with their results checked), ``reset_nonspec`` and
+       ``reset_drain`` (reset alone with an access or stores outstanding)
+       and ``reset_all_harts``
    * - AR-1
      - An AMO with a misaligned address completes its address half with the
        exception, but its load-queue entry never performs, so the commit
