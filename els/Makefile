@@ -47,6 +47,7 @@ PROGRAMS_BUILD_DIR := build/programs
 SPIKE_VENV         := build/venv
 include dv/programs/programs.mk
 include model/model.mk
+include formal/formal.mk
 
 # ------------------------------------------------------------------------------
 # Lint waivers
@@ -85,6 +86,8 @@ help:
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make model    the two ordering models, outside CI"
 	@echo "make mutants  mutant rows, each against its own test"
+	@echo "make formal   queue proofs in CI time, then the harness in the simulator"
+	@echo "make formal-deep  proof tasks that run past the CI limit, outside CI"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS) formal)

@@ -52,95 +52,78 @@ module els_load_pipe_checker
   // Slot and issue
   // ==========================================================================
   a_slot_last_pipe_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    PIPE != LOAD_PIPES - 1 |-> !load_queue_load_pipe_slot_l1.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(PIPE != LOAD_PIPES - 1) || (!load_queue_load_pipe_slot_l1.valid));
 
+`ifndef FORMAL
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
     {core_load_issue.valid, load_queue_load_pipe_slot_l1.valid, core_kill.valid, core_kill.flush}
   ));
+`endif
 
   a_sequencer_sends_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_queue_load_pipe_slot_l1.valid && load_queue_load_pipe_slot_l1.sequencer
-    |=> !load_pipe_memory_request_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(load_queue_load_pipe_slot_l1.valid && load_queue_load_pipe_slot_l1.sequencer) || (!load_pipe_memory_request_q.valid));
 
   // ==========================================================================
   // Stage timing
   // ==========================================================================
   a_request_after_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_memory_request_q.valid |-> issued_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_memory_request_q.valid) || (issued_q[0]));
 
   a_search_in_l2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_store_queue_search_l2.valid |-> issued_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_store_queue_search_l2.valid) || (issued_q[0]));
 
   a_write_in_l3 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid |-> issued_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid) || (issued_q[1]));
 
   a_writeback_after_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_pipe_writeback_q.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_writeback_q.valid) || ($past(
     load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.performed
-  ));
+  )));
 
   a_writeback_three_after_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_writeback_q.valid |-> issued_q[2]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_writeback_q.valid) || (issued_q[2]));
 
+`ifndef FORMAL
   a_writeback_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_writeback_q.valid |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_writeback_q.valid) || (!$isunknown(
     {load_pipe_writeback_q.rob, load_pipe_writeback_q.exception, load_pipe_writeback_q.data}
-  ));
+  )));
+`endif
 
   // ==========================================================================
   // Kill
   // ==========================================================================
   a_flush_stops_writeback :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_kill.flush && !irrevocable_q[1] |=> !load_pipe_writeback_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(core_kill.flush && !irrevocable_q[1]) || (!load_pipe_writeback_q.valid));
 
   a_flush_stops_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_kill.flush |=> !load_pipe_memory_request_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(core_kill.flush) || (!load_pipe_memory_request_q.valid));
 
   a_flush_stops_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_kill.flush && !irrevocable_q[1] |-> !load_pipe_load_queue_write_l3.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(core_kill.flush && !irrevocable_q[1]) || (!load_pipe_load_queue_write_l3.valid));
 
   // ==========================================================================
   // Entry write
   // ==========================================================================
   a_performed_or_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid
-    |-> load_pipe_load_queue_write_l3.performed != (load_pipe_load_queue_write_l3.park != PARK_NONE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid) || (load_pipe_load_queue_write_l3.performed != (load_pipe_load_queue_write_l3.park != PARK_NONE)));
 
   a_forward_performs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.forwarded
-    |-> load_pipe_load_queue_write_l3.performed && load_pipe_load_queue_write_l3.address_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.forwarded) || (load_pipe_load_queue_write_l3.performed && load_pipe_load_queue_write_l3.address_valid));
 
   a_woken_needs_event_park :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.woken
-    |-> load_pipe_load_queue_write_l3.park inside {PARK_FILL, PARK_REFILL, PARK_RETRY});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.woken) || (load_pipe_load_queue_write_l3.park inside {PARK_FILL, PARK_REFILL, PARK_RETRY}));
 
   // A fill named by the response in its own L2 cycle or in L3 wakes the load
   a_fill_wake_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.park == PARK_FILL &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.park == PARK_FILL &&
     (memory_wake.fill[load_pipe_load_queue_write_l3.handle] ||
-     wake_previous_q.fill[load_pipe_load_queue_write_l3.handle])
-    |-> load_pipe_load_queue_write_l3.woken);
+     wake_previous_q.fill[load_pipe_load_queue_write_l3.handle])) || (load_pipe_load_queue_write_l3.woken));
 
   a_refill_wake_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.park == PARK_REFILL &&
-    (memory_wake.refill || wake_previous_q.refill)
-    |-> load_pipe_load_queue_write_l3.woken);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_load_queue_write_l3.valid && load_pipe_load_queue_write_l3.park == PARK_REFILL &&
+    (memory_wake.refill || wake_previous_q.refill)) || (load_pipe_load_queue_write_l3.woken));
 
   // ==========================================================================
   // Statistics
@@ -173,7 +156,7 @@ module els_load_pipe_checker
 
   c_back_to_back :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pipe_writeback_q.valid ##1 load_pipe_writeback_q.valid);
+    load_pipe_writeback_q.valid && $past(load_pipe_writeback_q.valid));
 
 endmodule : els_load_pipe_checker
 

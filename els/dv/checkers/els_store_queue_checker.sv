@@ -87,6 +87,7 @@ module els_store_queue_checker
     end
   end
 
+`ifndef FORMAL
   // ==========================================================================
   // Queue invariants
   // ==========================================================================
@@ -102,6 +103,7 @@ module els_store_queue_checker
       store_queue_restore_q.valid
     }
   ));
+`endif
 
   a_index_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -119,21 +121,21 @@ module els_store_queue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_squash & committed_q) == '0);
 
   a_free_head_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_free));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(entry_free) <= 1);
 
   a_replay_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(replay_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(replay_onehot) <= 1);
 
   a_restore_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restore_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(restore_onehot) <= 1);
 
   a_unknown_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(unknown_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(unknown_onehot) <= 1);
 
   a_restore_after_squash :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store_queue_restore_q.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_restore_q.valid) || ($past(
     |entry_squash, 2
-  ));
+  )));
 
   // ==========================================================================
   // Commit and drain
@@ -142,86 +144,70 @@ module els_store_queue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(core_commit.stores) <= WIDTH);
 
   a_drain_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_drain_q.valid |-> valid_q[store_queue_head_q.index] &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_drain_q.valid) || (valid_q[store_queue_head_q.index] &&
                                   committed_q[store_queue_head_q.index] &&
-                                  !atomic_q[store_queue_head_q.index]);
+                                  !atomic_q[store_queue_head_q.index]));
 
   a_drain_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_drain_q.valid && !memory_drain_ready |=> $stable(
-    store_queue_drain_q
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(store_queue_drain_q.valid && !memory_drain_ready) || ((store_queue_drain_q == $past(store_queue_drain_q))));
 
   // A store leaves only with both halves in
   a_drain_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_drain_q.valid |-> data_done_q[store_queue_head_q.index] &&
-                                  address_valid_q[store_queue_head_q.index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_drain_q.valid) || (data_done_q[store_queue_head_q.index] &&
+                                  address_valid_q[store_queue_head_q.index]));
 
   a_release_atomic_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    atomic_store_queue_release_q |-> valid_q[store_queue_head_q.index] &&
-                                     atomic_q[store_queue_head_q.index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(atomic_store_queue_release_q) || (valid_q[store_queue_head_q.index] &&
+                                     atomic_q[store_queue_head_q.index]));
 
   a_unknown_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_oldest_unknown_q.valid |-> int'(store_queue_oldest_unknown_q.store.index) < ENTRIES);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_oldest_unknown_q.valid) || (int'(store_queue_oldest_unknown_q.store.index) < ENTRIES));
 
   a_head_view_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_atomic_head_q.valid |-> int'(store_queue_atomic_head_q.index.index) < ENTRIES);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_atomic_head_q.valid) || (int'(store_queue_atomic_head_q.index.index) < ENTRIES));
 
   // ==========================================================================
   // Store data and address halves
   // ==========================================================================
   for (genvar port = 0; port < STORE_DATA_PORTS; port++) begin : g_data
     a_data_live_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      core_store_data[port].valid |-> valid_q[core_store_data[port].index.index]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(core_store_data[port].valid) || (valid_q[core_store_data[port].index.index]));
 
     a_data_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_completion_d[port].valid |-> !data_done_q[core_store_data[port].index.index]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(data_completion_d[port].valid) || (!data_done_q[core_store_data[port].index.index]));
 
     a_data_completion_next :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_queue_data_completion_q[port].valid |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_data_completion_q[port].valid) || ($past(
       core_store_data[port].valid
-    ));
+    )));
   end
 
   for (genvar pipe = 0; pipe < STORE_PIPES; pipe++) begin : g_write
     a_address_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_pipe_store_queue_write_s3[pipe].valid |->
-        !address_valid_q[store_pipe_store_queue_write_s3[pipe].index.index]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_pipe_store_queue_write_s3[pipe].valid) || (!address_valid_q[store_pipe_store_queue_write_s3[pipe].index.index]));
 
     // The search of the same cycle sees the address
     a_write_seen :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_pipe_store_queue_write_s3[pipe].valid &&
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_pipe_store_queue_write_s3[pipe].valid &&
       store_pipe_store_queue_write_s3[pipe].address_valid &&
       store_pipe_store_queue_write_s3[pipe].exception == EXCEPTION_NONE &&
-      valid_q[store_pipe_store_queue_write_s3[pipe].index.index] |->
-        entry_searchable_l2[store_pipe_store_queue_write_s3[pipe].index.index] &&
+      valid_q[store_pipe_store_queue_write_s3[pipe].index.index]) || (entry_searchable_l2[store_pipe_store_queue_write_s3[pipe].index.index] &&
         entry_word_l2[store_pipe_store_queue_write_s3[pipe].index.index] ==
-          store_pipe_store_queue_write_s3[pipe].physical[SEARCH_MSB:3]);
+          store_pipe_store_queue_write_s3[pipe].physical[SEARCH_MSB:3]));
   end
 
   // ==========================================================================
   // Store replay slot
   // ==========================================================================
   a_slot_after_lowered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_store_pipe_slot_s1.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(store_queue_store_pipe_slot_s1.valid) || ($past(
     !store_queue_issue_allowed_q
-  ));
+  )));
 
   a_lowered_for_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_queue_issue_allowed_q |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(!store_queue_issue_allowed_q) || ($past(
     replay_pick
-  ));
+  )));
 
   a_pick_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -261,19 +247,13 @@ module els_store_queue_checker
 
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_search
     a_search_match :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_pipe_store_queue_search_l2[pipe].valid |->
-        store_queue_load_pipe_search_l2[pipe].match == model_match[pipe]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_store_queue_search_l2[pipe].valid) || (store_queue_load_pipe_search_l2[pipe].match == model_match[pipe]));
 
     a_search_youngest :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_pipe_store_queue_search_l2[pipe].valid && model_match[pipe] |->
-        store_queue_load_pipe_search_l2[pipe].store == model_store[pipe]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_store_queue_search_l2[pipe].valid && model_match[pipe]) || (store_queue_load_pipe_search_l2[pipe].store == model_store[pipe]));
 
     a_search_unknown :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_pipe_store_queue_search_l2[pipe].valid |->
-        store_queue_load_pipe_search_l2[pipe].older_unknown == model_unknown[pipe]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_pipe_store_queue_search_l2[pipe].valid) || (store_queue_load_pipe_search_l2[pipe].older_unknown == model_unknown[pipe]));
   end
 
 endmodule : els_store_queue_checker
