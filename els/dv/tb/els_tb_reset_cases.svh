@@ -8,7 +8,6 @@ localparam int unsigned     OLD_LINES     = 16;
 localparam longint unsigned OLD_IO        = IO_BASE + 64'h800;
 localparam longint unsigned CONTROL_OTHER = 64'h0B03;
 localparam longint unsigned LOADS_PRESET  = 64'd1000;
-localparam int unsigned     COUNTER_COUNT = 12;
 localparam int unsigned     PROBE_LINE    = 40;
 localparam int unsigned     PROBES_MAX    = 40;
 
@@ -252,7 +251,7 @@ task automatic require_reset_registers(string what);
   read_register('0, value);
   require(value == CONTROL_RESET, $sformatf("%s: CONTROL %0h after reset, expected %0h", what,
                                             value, CONTROL_RESET));
-  for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+  for (int counter = 0; counter < COUNTERS; counter++) begin
     read_register(12'h100 + 12'(8 * counter), value);
     require(value == 0, $sformatf("%s: counter %0h reads %0d after reset", what,
                                   12'h100 + 8 * counter, value));
