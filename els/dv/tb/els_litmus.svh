@@ -19,6 +19,13 @@ int unsigned     litmus_forbidden;
 els_op           litmus_thread[HARTS][$];
 longint unsigned litmus_probe[HARTS][$];
 
+// Last outcome, for the cover points of els_litmus_cover
+int unsigned           litmus_cover_count = 0;
+logic [2:0]            litmus_cover_test = '0;
+logic                  litmus_cover_fenced = 1'b0;
+logic [11:0][1:0]      litmus_cover_values = '0;
+int unsigned           litmus_cover_readers = 0;
+
 // Timing is more varied than in the random tests: more evictions, so more
 // line losses land between the loads of a test.
 function automatic void litmus_knobs(string name);
@@ -146,6 +153,20 @@ function automatic void litmus_record(string test, string outcome, bit forbidden
   end
 endfunction
 
+// A value outside 0, 1 and 2 is shown as 3, which no point takes
+function automatic void litmus_cover(string test, int values[$]);
+  litmus_cover_test = (test == "litmus_mp") ? 3'd0 : (test == "litmus_sb") ? 3'd1 :
+                      (test == "litmus_lb") ? 3'd2 : (test == "litmus_corr") ? 3'd3 :
+                      (test == "litmus_cowr") ? 3'd4 : (test == "litmus_2plus2w") ? 3'd5 : 3'd6;
+  litmus_cover_fenced  = litmus_fenced;
+  litmus_cover_readers = active_harts - 1;
+  litmus_cover_values  = '0;
+  foreach (values[i]) begin
+    if (i < 12) litmus_cover_values[i] = (values[i] < 0 || values[i] > 2) ? 2'd3 : 2'(values[i]);
+  end
+  litmus_cover_count++;
+endfunction
+
 function automatic void litmus_report(string test, string forbidden_list);
   $display("LITMUS %s: %0d iterations, forbidden outcomes checked: %s", test, litmus_iterations,
            forbidden_list);
@@ -249,6 +270,7 @@ task automatic litmus_iteration_of(string test);
       litmus_record(test, $sformatf("y=%0d x=%0d", a, b),
                     a < 0 || b < 0 || (litmus_fenced && a == 1 && b == 0),
                     "the reader saw the flag and then the old data");
+      litmus_cover(test, '{a, b});
     end
     "litmus_sb": begin
       a = litmus_name(litmus_value(0, 0), y_before);
@@ -256,6 +278,7 @@ task automatic litmus_iteration_of(string test);
       litmus_record(test, $sformatf("y=%0d x=%0d", a, b),
                     a < 0 || b < 0 || (litmus_fenced && a == 0 && b == 0),
                     "both loads passed the fence ahead of the other hart's store");
+      litmus_cover(test, '{a, b});
     end
     "litmus_lb": begin
       a = litmus_name(litmus_value(0, 0), x_before);
@@ -263,15 +286,18 @@ task automatic litmus_iteration_of(string test);
       litmus_record(test, $sformatf("x=%0d y=%0d", a, b),
                     a < 0 || b < 0 || (litmus_fenced && a == 1 && b == 1),
                     "each load saw a store that its own hart made after it");
+      litmus_cover(test, '{a, b});
     end
     "litmus_corr": begin
       string outcome = "";
       bit    bad = 1'b0;
+      int    reads[$];
       for (int hart = 1; hart < int'(active_harts); hart++) begin
         int previous = 0;
         outcome = {outcome, $sformatf("%sh%0d=", hart == 1 ? "" : " ", hart)};
         for (int i = 0; i < 3; i++) begin
           a = litmus_name(litmus_value(hart, i), x_before);
+          reads.push_back(a);
           outcome = {outcome, $sformatf("%0d", a)};
           if (a < previous) bad = 1'b1;
           if (a >= 0) previous = a;
@@ -279,6 +305,7 @@ task automatic litmus_iteration_of(string test);
       end
       litmus_record(test, outcome, bad,
                     "a younger load of x read a write older in coherence than an older load did");
+      litmus_cover(test, reads);
     end
     "litmus_cowr": begin
       a = litmus_name(litmus_value(0, 0), x_before);
@@ -286,6 +313,7 @@ task automatic litmus_iteration_of(string test);
       litmus_record(test, $sformatf("x=%0d final=%0d", a, b),
                     a <= 0 || b <= 0 || (a == 2 && b == 1),
                     "the load read a write older in coherence than its own older store");
+      litmus_cover(test, '{a, b});
     end
     "litmus_2plus2w": begin
       a = litmus_name(memory.memory.read_word(x), x_before);
@@ -293,6 +321,7 @@ task automatic litmus_iteration_of(string test);
       litmus_record(test, $sformatf("final x=%0d y=%0d", a, b),
                     a <= 0 || b <= 0 || (litmus_fenced && a == 1 && b == 1),
                     "the coherence orders of x and y form a cycle with the fenced stores");
+      litmus_cover(test, '{a, b});
     end
     "litmus_iriw": begin
       a = litmus_name(litmus_value(2, 0), x_before);
@@ -303,6 +332,7 @@ task automatic litmus_iteration_of(string test);
                     a < 0 || b < 0 || c < 0 || d < 0 ||
                     (litmus_fenced && a == 1 && b == 0 && c == 1 && d == 0),
                     "the two readers saw the independent stores in opposite orders");
+      litmus_cover(test, '{a, b, c, d});
     end
     default: ;
   endcase

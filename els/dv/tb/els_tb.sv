@@ -152,6 +152,7 @@ module els_tb;
 
   `include "els_tb_directed.svh"
   `include "els_litmus.svh"
+  els_litmus_cover #(.HARTS(HARTS)) u_cover_points (.*);
 
   // ==========================================================================
   // Port encodings
