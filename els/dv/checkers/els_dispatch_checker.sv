@@ -22,16 +22,19 @@ module els_dispatch_checker
   // Index arithmetic
   // ==========================================================================
   // Stepped one entry at a time, so the checker does not share the
-  // package's modulo add with the design
+  // package's modulo add with the design. The loop bound is a constant so
+  // that the proof tools can unroll it.
   function automatic lq_t step_load(input lq_t start, input int unsigned count);
     lq_t result;
     result = start;
-    for (int unsigned step = 0; step < count; step++) begin
-      if (int'(result.index) == LOAD_QUEUE_ENTRIES - 1) begin
-        result.index = '0;
-        result.wrap  = ~result.wrap;
-      end else begin
-        result.index = result.index + 1'b1;
+    for (int unsigned step = 0; step < WIDTH; step++) begin
+      if (step < count) begin
+        if (int'(result.index) == LOAD_QUEUE_ENTRIES - 1) begin
+          result.index = '0;
+          result.wrap  = ~result.wrap;
+        end else begin
+          result.index = result.index + 1'b1;
+        end
       end
     end
     return result;
@@ -40,12 +43,14 @@ module els_dispatch_checker
   function automatic sq_t step_store(input sq_t start, input int unsigned count);
     sq_t result;
     result = start;
-    for (int unsigned step = 0; step < count; step++) begin
-      if (int'(result.index) == STORE_QUEUE_ENTRIES - 1) begin
-        result.index = '0;
-        result.wrap  = ~result.wrap;
-      end else begin
-        result.index = result.index + 1'b1;
+    for (int unsigned step = 0; step < WIDTH; step++) begin
+      if (step < count) begin
+        if (int'(result.index) == STORE_QUEUE_ENTRIES - 1) begin
+          result.index = '0;
+          result.wrap  = ~result.wrap;
+        end else begin
+          result.index = result.index + 1'b1;
+        end
       end
     end
     return result;
@@ -73,6 +78,7 @@ module els_dispatch_checker
   int unsigned             taken_loads;
   int unsigned             taken_stores;
   logic                    killing;
+  logic                    group_fits;
 
   assign killing = core_kill.valid | core_kill.flush;
 
@@ -96,11 +102,53 @@ module els_dispatch_checker
     end
   end
 
+  // A group within both credits, with no kill and no block, is accepted
+  assign group_fits = !killing && !dispatch_status_q.block &&
+                      (group_loads <= int'(dispatch_status_q.free_loads)) &&
+                      (group_stores <= int'(dispatch_status_q.free_stores));
+
+  // ==========================================================================
+  // Previous cycle
+  // ==========================================================================
+  // Registered here rather than taken with $past, so that the first cycle
+  // after reset compares nothing from inside reset
+  logic        started_q;
+  logic        killing_q;
+  logic        killing_2q;
+  lq_t         load_tail_q;
+  sq_t         store_tail_q;
+  int unsigned taken_loads_q;
+  int unsigned taken_stores_q;
+  lq_restore_t load_restore_q;
+  sq_restore_t store_restore_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q       <= 1'b0;
+      killing_q       <= 1'b0;
+      killing_2q      <= 1'b0;
+      load_tail_q     <= '0;
+      store_tail_q    <= '0;
+      taken_loads_q   <= 0;
+      taken_stores_q  <= 0;
+      load_restore_q  <= '0;
+      store_restore_q <= '0;
+    end else begin
+      started_q       <= 1'b1;
+      killing_q       <= killing;
+      killing_2q      <= killing_q;
+      load_tail_q     <= dispatch_status_q.load_tail;
+      store_tail_q    <= dispatch_status_q.store_tail;
+      taken_loads_q   <= taken_loads;
+      taken_stores_q  <= taken_stores;
+      load_restore_q  <= load_queue_restore_q;
+      store_restore_q <= store_queue_restore_q;
+    end
+  end
+
   // ==========================================================================
   // Status
   // ==========================================================================
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(dispatch_status_q));
 
   a_tail_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -123,25 +171,22 @@ module els_dispatch_checker
 
   a_block_after_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    killing |=> dispatch_status_q.block ##1 dispatch_status_q.block);
+    !(killing_q || killing_2q) || dispatch_status_q.block);
 
   a_block_only_after_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_status_q.block |-> $past(
-    killing
-  ) || $past(
-    killing, 2
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dispatch_status_q.block || killing_q || killing_2q);
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
   a_drop_on_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    killing |-> taken_loads == 0 && taken_stores == 0);
+    !killing || (taken_loads == 0 && taken_stores == 0));
 
   a_drop_on_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch_status_q.block |-> taken_loads == 0 && taken_stores == 0);
+    !dispatch_status_q.block || (taken_loads == 0 && taken_stores == 0));
 
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -151,26 +196,28 @@ module els_dispatch_checker
   // A group is taken whole or not at all
   a_whole_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (taken_loads + taken_stores != 0) |->
-      taken_loads == group_loads && taken_stores == group_stores);
+    (taken_loads + taken_stores == 0) ||
+      (taken_loads == group_loads && taken_stores == group_stores));
 
+  // Every operation of an accepted group takes exactly its own entries, at
+  // the tail plus the older slots of its group that take the same queue
   for (genvar slot = 0; slot < WIDTH; slot++) begin : g_slot
     a_load_class :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_allocation_a[slot].load_valid |-> model_load[slot]);
+      dispatch_allocation_a[slot].load_valid == (model_load[slot] && group_fits));
 
     a_store_class :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_allocation_a[slot].store_valid |-> model_store[slot]);
+      dispatch_allocation_a[slot].store_valid == (model_store[slot] && group_fits));
 
     a_load_index :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      model_load[slot] || model_store[slot] |->
+      !(model_load[slot] || model_store[slot]) ||
         dispatch_allocation_a[slot].load_index == model_load_index[slot]);
 
     a_store_index :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      model_load[slot] || model_store[slot] |->
+      !(model_load[slot] || model_store[slot]) ||
         dispatch_allocation_a[slot].store_index == model_store_index[slot]);
   end
 
@@ -179,32 +226,39 @@ module els_dispatch_checker
   // ==========================================================================
   a_load_tail_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !load_queue_restore_q.valid |=> dispatch_status_q.load_tail == step_load(
-    $past(dispatch_status_q.load_tail), $past(taken_loads)
+    !started_q || load_restore_q.valid ||
+      dispatch_status_q.load_tail == step_load(
+    load_tail_q, taken_loads_q
   ));
 
   a_store_tail_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !store_queue_restore_q.valid |=> dispatch_status_q.store_tail == step_store(
-    $past(dispatch_status_q.store_tail), $past(taken_stores)
+    !started_q || store_restore_q.valid ||
+      dispatch_status_q.store_tail == step_store(
+    store_tail_q, taken_stores_q
   ));
 
   a_load_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_queue_restore_q.valid |=> dispatch_status_q.load_tail == $past(
-    load_queue_restore_q.tail
-  ));
+    !load_restore_q.valid || dispatch_status_q.load_tail == load_restore_q.tail);
 
   a_store_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_queue_restore_q.valid |=> dispatch_status_q.store_tail == $past(
-    store_queue_restore_q.tail
-  ));
+    !store_restore_q.valid || dispatch_status_q.store_tail == store_restore_q.tail);
 
   // A restore lands only while the group port is closed
   a_restore_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_queue_restore_q.valid || store_queue_restore_q.valid |-> dispatch_status_q.block);
+    !(load_queue_restore_q.valid || store_queue_restore_q.valid) || dispatch_status_q.block);
+
+  // ==========================================================================
+  // Known values
+  // ==========================================================================
+  // The proof tools have no unknown values, so only simulation checks them
+`ifndef FORMAL
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(dispatch_status_q));
+`endif
 
 endmodule : els_dispatch_checker
 

@@ -59,15 +59,42 @@ module els_order_checker
   end
 
   // ==========================================================================
+  // Previous cycle
+  // ==========================================================================
+  // Registered here rather than taken with $past, so that the first cycle
+  // after reset compares nothing from inside reset
+  logic pick_valid_previous;
+  rob_t pick_rob_previous;
+  logic outstanding_previous;
+  rob_t outstanding_rob_previous;
+  logic outstanding_dropped_previous;
+  logic clear_previous;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_previous          <= 1'b0;
+      pick_rob_previous            <= '0;
+      outstanding_previous         <= 1'b0;
+      outstanding_rob_previous     <= '0;
+      outstanding_dropped_previous <= 1'b0;
+      clear_previous               <= 1'b0;
+    end else begin
+      pick_valid_previous <= pick_valid;
+      pick_rob_previous <= load_queue_rob_q[pick_entry];
+      outstanding_previous <= outstanding_q;
+      outstanding_rob_previous <= outstanding_rob_q;
+      outstanding_dropped_previous <= outstanding_q && rob_killed(
+        outstanding_rob_q, core_kill
+      ) && !pick_valid;
+      clear_previous <= clear;
+    end
+  end
+
+  // ==========================================================================
   // Replay pick
   // ==========================================================================
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-    {order_replay_q.valid, outstanding_q, order_load_queue_hold_q, train_q}
-  ));
-
   a_pick_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((pick & (pick - 1'b1)) == '0));
 
   a_pick_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -80,48 +107,44 @@ module els_order_checker
   // Only the oldest candidate replays, one per cycle
   a_pick_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_valid |-> pick_distance == oldest_distance);
+    !pick_valid || pick_distance == oldest_distance);
 
   a_replay_rob :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_valid |=> order_replay_q.valid && (order_replay_q.rob == $past(
-    load_queue_rob_q[pick_entry]
-  )));
+    !pick_valid_previous || (order_replay_q.valid && (order_replay_q.rob == pick_rob_previous)));
 
   // ==========================================================================
   // Outstanding replay
   // ==========================================================================
   // A replay younger than the outstanding one is never sent
   a_replay_older :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_replay_q.valid && $past(
-    outstanding_q
-  ) |-> rob_older(
-    order_replay_q.rob, $past(outstanding_rob_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(order_replay_q.valid && outstanding_previous) ||
+      rob_older(
+    order_replay_q.rob, outstanding_rob_previous
   ));
 
   a_outstanding_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q ? $onehot(
-    outstanding_mask_q
-  ) : (outstanding_mask_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q ? ((outstanding_mask_q != '0) &&
+    ((outstanding_mask_q & (outstanding_mask_q - 1'b1)) == '0)) : (outstanding_mask_q == '0));
 
   a_outstanding_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (order_load_queue_hold_q & outstanding_mask_q) == outstanding_mask_q);
 
   a_outstanding_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q && rob_killed(
-    outstanding_rob_q, core_kill
-  ) && !pick_valid |=> !outstanding_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !outstanding_dropped_previous || !outstanding_q);
 
   a_replay_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_replay_q.valid |-> outstanding_q && (outstanding_rob_q == order_replay_q.rob));
+    !order_replay_q.valid || (outstanding_q && (outstanding_rob_q == order_replay_q.rob)));
 
   // ==========================================================================
   // Load-wait table and statistics
   // ==========================================================================
   a_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear |=> wait_table_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_previous || wait_table_q == '0);
 
   a_train :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -134,7 +157,8 @@ module els_order_checker
 
   a_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_replay_q.valid |-> order_csr_violation_q == (order_replay_q.cause == CAUSE_STORE_LOAD));
+    !order_replay_q.valid ||
+      order_csr_violation_q == (order_replay_q.cause == CAUSE_STORE_LOAD));
 
   // ==========================================================================
   // Cover points
@@ -154,6 +178,17 @@ module els_order_checker
   c_killed_candidate :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (((load_queue_order_violation_s4[0] | loss_mask_q) & entry_killed) != '0));
+
+  // ==========================================================================
+  // Known values
+  // ==========================================================================
+  // The proof tools have no unknown values, so only simulation checks them
+`ifndef FORMAL
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    {order_replay_q.valid, outstanding_q, order_load_queue_hold_q, train_q}
+  ));
+`endif
 
 endmodule : els_order_checker
 
