@@ -437,6 +437,13 @@ load into the last load pipe's L1 and lowers that pipe's issue allowed in
 the cycle before. A result of the atomic sequencer takes the same slot and
 goes first.
 
+A woken load enters L1 no later than ``LOAD_QUEUE_ENTRIES`` + 3 cycles (7 in
+the formal build) after the cycle in which its wake event is presented, its
+store condition first holds or it parks together with its event. The bound
+assumes that no kill or flush, no second sequencer result and no second
+issue of an older load fall in that time, and it is counted again from any
+of them.
+
 4.2 Store-address pipe and store data
 -------------------------------------
 
