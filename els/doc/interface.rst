@@ -266,7 +266,8 @@ operation may retire. Section 5.3 defines the limit.
 
 ``els_core_head_performing_o`` is registered. It rises in the cycle after the
 memory side accepts the first request of an AMO, LR, SC or I/O load and
-falls in the cycle after the operation retires. While it is high the core
+falls in the cycle after the operation retires, or after the flush that
+squashes it following a fault answer (section 6). While it is high the core
 must not flush for an interrupt.
 
 3.5 Kill, flush and replay
@@ -368,8 +369,10 @@ A request is accepted in a cycle where ``valid`` and
 then. At most one request is outstanding. The memory side answers each with
 one response (valid, data in byte lanes, success, fault) in a later cycle.
 ``success`` is meaningful for a conditional write only. ``fault`` raises an
-access fault on the operation. The memory side keeps the line of a locked
-read from other agents until its unlocking write.
+access fault on the operation and means that the memory side performed
+nothing for the request: it writes nothing, sets no reservation and keeps
+no lock for it. The memory side keeps the line of a locked read from other
+agents until its unlocking write.
 
 ``els_memory_reservation_hold_o`` is registered. It is valid from the cycle
 after an LR read is accepted for 64 cycles, and falls in the cycle after the
@@ -618,7 +621,10 @@ writeback three cycles later.
 
 Once the memory side accepts the first request of an operation, the
 operation is irrevocable: it finishes and writes back, and no kill or flush
-squashes it. A flush before acceptance cancels it, and it starts again when
+squashes it. A fault answer ends the operation with an access fault and no
+further request. It stays irrevocable until the cycle of its writeback, and
+from that cycle on a kill or flush that covers it squashes it like any
+other operation, so the core's flush for the trap removes it. A flush before acceptance cancels it, and it starts again when
 it is redispatched. An AMO, LR or SC whose address has an exception, or to
 an I/O address, sends no request and writes back with the exception (an
 access fault for the I/O case).

@@ -107,9 +107,15 @@ module els_atomic_checker
   // ==========================================================================
   // Irrevocable operation
   // ==========================================================================
+  logic fault_seen_q;
+
   a_head_performing_is_irrevocable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    atomic_head_performing_q == atomic_irrevocable_q.valid);
+    atomic_irrevocable_q.valid |-> atomic_head_performing_q);
+
+  a_head_performing_without_shield_only_after_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_head_performing_q && !atomic_irrevocable_q.valid |-> fault_seen_q);
 
   a_irrevocable_store_in_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -122,9 +128,27 @@ module els_atomic_checker
     accepted
   ));
 
+  // A faulted operation gives up its shield once the fault has been written back
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_seen_q <= 1'b0;
+    end else if (memory_nonspec_response.valid && memory_nonspec_response.fault) begin
+      fault_seen_q <= 1'b1;
+    end else if (!atomic_head_performing_q) begin
+      fault_seen_q <= 1'b0;
+    end
+  end
+
   a_irrevocable_survives_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    atomic_irrevocable_q.valid && core_commit.loads == '0 |=> atomic_irrevocable_q.valid);
+    atomic_irrevocable_q.valid && core_commit.loads == '0 && !fault_seen_q
+    |=> atomic_irrevocable_q.valid);
+
+  a_head_performing_until_retire_or_squash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_head_performing_q && core_commit.loads == '0 && !core_kill.flush && !core_kill.valid
+    |=> atomic_head_performing_q);
 
   a_release_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -441,6 +441,7 @@ class els_core;
       end
       op.squashed = 1'b1;
       by_rob.delete(op.rob);
+      nonspec_faulted.delete(op.rob);
       if (op == branch) branch_squashed = 1'b1;
       if (op.other) continue;
       if (!op.wrong_path && !trap && (!restart_known || op.position < restart)) begin
@@ -454,7 +455,9 @@ class els_core;
         released_maybe = 1'b1;
         released_entry = op.store_index;
       end
-      if (op.takes_store_entry() && op.store_index < new_store_tail) begin
+      // An AMO or SC whose write was accepted has left the store queue
+      if (op.takes_store_entry() && !(op.kind inside {OP_AMO, OP_SC} && op.write_seen) &&
+          op.store_index < new_store_tail) begin
         new_store_tail = op.store_index;
       end
     end

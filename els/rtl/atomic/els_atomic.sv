@@ -481,16 +481,46 @@ module els_atomic
   // ==========================================================================
   // Irrevocable operation and head performing
   // ==========================================================================
-  logic irrevocable_valid_q;
-  logic irrevocable_store_q;
-  logic release_d;
+  // After a fault answer the memory side has performed nothing. The entries
+  // stay shielded until the cycle of the fault's writeback, three cycles
+  // after the last pipe took it, so that the trap's flush, which can come in
+  // that cycle, squashes the operation like any other.
+  logic       irrevocable_valid_q;
+  logic       irrevocable_store_q;
+  logic       head_performing_q;
+  logic       faulted_q;
+  logic [1:0] writeback_count_q;
+  logic       fault_written;
+  logic       release_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faulted_q <= 1'b0;
+    end else if (first_accepted) begin
+      faulted_q <= 1'b0;
+    end else if (response_fault) begin
+      faulted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_count_q <= '0;
+    end else if (state_q == STATE_RESULT && load_queue_atomic_taken_l1) begin
+      writeback_count_q <= 2'd3;
+    end else if (writeback_count_q != '0) begin
+      writeback_count_q <= writeback_count_q - 2'd1;
+    end
+  end
+
+  assign fault_written = (state_q == STATE_RETIRE) & faulted_q & (writeback_count_q == 2'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irrevocable_valid_q <= 1'b0;
     end else if (first_accepted) begin
       irrevocable_valid_q <= 1'b1;
-    end else if (retire) begin
+    end else if (retire || fault_written) begin
       irrevocable_valid_q <= 1'b0;
     end
   end
@@ -502,8 +532,18 @@ module els_atomic
     end else if (first_accepted) begin
       irrevocable_store_q <= (operation_q.operation == OPERATION_AMO
                                              | operation_q.operation == OPERATION_SC);
-    end else if (atomic_store_queue_release_q || retire) begin
+    end else if (atomic_store_queue_release_q || retire || fault_written) begin
       irrevocable_store_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_performing_q <= 1'b0;
+    end else if (first_accepted) begin
+      head_performing_q <= 1'b1;
+    end else if (retire || (state_q == STATE_RETIRE && result_killed)) begin
+      head_performing_q <= 1'b0;
     end
   end
 
@@ -514,7 +554,7 @@ module els_atomic
     atomic_irrevocable_q.store       = operation_q.store;
   end
 
-  assign atomic_head_performing_q = irrevocable_valid_q;
+  assign atomic_head_performing_q = head_performing_q;
 
   // ==========================================================================
   // Store entry release and statistics
