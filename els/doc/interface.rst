@@ -660,9 +660,11 @@ While ``rst_ni`` is low, and for two clock edges after it rises, the block
 is in reset: ``free_loads`` and ``free_stores`` are 0, ``block`` is high,
 every issue allowed is low and ``els_csr_ready_o`` is low. No valid output
 is high, and every input is ignored. The first cycle after that accepts a
-full group, an issue on every pipe and a register access. After reset the
-queues are empty with tails at index 0, the load-wait table is clear, the
-reservation is invalid and the registers hold their reset values.
+full group and a register access, and every issue allowed is high in it, so
+the operations of that group can issue on every pipe and store-data port in
+the next cycle. After reset the queues are empty with tails at index 0, the
+load-wait table is clear, the reservation is invalid, the registers hold
+their reset values and the cycle counter of the load-wait clear is 0.
 
 A reset of the block alone loses every operation in it, committed stores
 not yet drained included. It must therefore come with a reset or flush of
