@@ -421,21 +421,23 @@ A load parks in its entry instead of writing back in the cases of the table.
 It is woken by the listed event and issued again through the last load
 pipe.
 
-====================== ================================================================================================ ==================================
+====================== ================================================================================================ ==============================================
 Condition (``park_e``) Cause                                                                                            Wake
-====================== ================================================================================================ ==================================
+====================== ================================================================================================ ==============================================
 ``PARK_FILL``          cache miss                                                                                       fill done for its handle
 ``PARK_REFILL``        TLB miss                                                                                         any TLB refill done
 ``PARK_RETRY``         memory side said retry                                                                           any fill done, or 16 cycles
 ``PARK_STORE_DRAIN``   picked store covers some bytes, another page or word, is an AMO or SC, or forwarding is disabled that store has drained
-``PARK_STORE_DATA``    picked store has no data yet                                                                     that store's data is written
+``PARK_STORE_DATA``    picked store has no data yet                                                                     that store's data is written or it has drained
 ``PARK_ADDRESSES``     an older store address is unknown and the wait-table bit is set, or speculation is disabled      every older store address is known
 ``PARK_SEQUENCER``     LR, or ``io`` high on a load                                                                     performed by the atomic sequencer
-====================== ================================================================================================ ==================================
+====================== ================================================================================================ ==============================================
 
 A fill or refill presented in the L2 or L3 cycle of the load that parks on
 it wakes the load, so such a wake is never lost. The store conditions are
-levels and cannot be missed. The replay scheduler issues the oldest woken
+levels and cannot be missed. A load parked on store data is woken by that
+store's drain as well, because a younger store can take the entry and clear
+its data before the load issues. The replay scheduler issues the oldest woken
 load into the last load pipe's L1 and lowers that pipe's issue allowed in
 the cycle before. A result of the atomic sequencer takes the same slot and
 goes first.

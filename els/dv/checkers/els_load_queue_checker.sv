@@ -401,7 +401,8 @@ module els_load_queue_checker
           entry_condition[entry] = !store_at_or_after(access_q[entry].store, store_queue_head_q);
         end
         PARK_STORE_DATA: begin
-          entry_condition[entry] = store_queue_data_valid_q[access_q[entry].store.index];
+          entry_condition[entry] = store_queue_data_valid_q[access_q[entry].store.index] ||
+            !store_at_or_after(access_q[entry].store, store_queue_head_q);
         end
         PARK_ADDRESSES: begin
           entry_condition[entry] = !store_queue_oldest_unknown_q.valid ||

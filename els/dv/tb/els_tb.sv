@@ -863,6 +863,7 @@ module els_tb;
         if (reset_case(name)) reset_case_knobs(name);
         if (coverage_case(name)) coverage_case_knobs(name);
         if (corner_case(name)) corner_case_knobs(name);
+        if (proof_case(name)) proof_case_knobs(name);
       end
     endcase
   endfunction

@@ -14,7 +14,7 @@ function automatic bit directed_test(string name);
     "loss_timing", "fence_between_loads",
     "younger_load_amo", "sc_reservation", "io_order", "measure_loss",
     "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
-    default: return reset_case(name) || coverage_case(name) || corner_case(name);
+    default: return reset_case(name) || coverage_case(name) || corner_case(name) || proof_case(name);
   endcase
 endfunction
 
@@ -840,6 +840,7 @@ endtask
 `include "els_tb_reset_cases.svh"
 `include "els_tb_coverage_cases.svh"
 `include "els_tb_corner_cases.svh"
+`include "els_tb_proof_cases.svh"
 
 // ============================================================================
 // Dispatch of the directed tests
@@ -882,6 +883,7 @@ task automatic run_directed(string name);
       if (reset_case(name)) run_reset_case(name);
       else if (coverage_case(name)) run_coverage_case(name);
       else if (corner_case(name)) run_corner_case(name);
+      else if (proof_case(name)) run_proof_case(name);
     end
   endcase
 endtask

@@ -73,7 +73,10 @@ module els_load_queue_park
   // ==========================================================================
   // Store conditions
   // ==========================================================================
-  // These are levels of the store queue, so they need no wake event.
+  // These are levels of the store queue, so they need no wake event. A load
+  // waiting for store data is also ready once that store has drained,
+  // because a younger store can take the entry and clear its data bit before
+  // the load is picked.
   function automatic logic [STORE_INDEX_W-1:0] store_entry(input logic [STORE_INDEX_W-1:0] index);
     return (32'(index) < STORE_QUEUE_ENTRIES) ? index : '0;
   endfunction
@@ -87,7 +90,8 @@ module els_load_queue_park
           store_ready[entry] = !sq_at_or_after(access_q[entry].store, store_queue_head_q);
         end
         PARK_STORE_DATA: begin
-          store_ready[entry] = store_queue_data_valid_q[store_entry(access_q[entry].store.index)];
+          store_ready[entry] = store_queue_data_valid_q[store_entry(access_q[entry].store.index)] ||
+            !sq_at_or_after(access_q[entry].store, store_queue_head_q);
         end
         PARK_ADDRESSES: begin
           store_ready[entry] = !store_queue_oldest_unknown_q.valid ||
