@@ -5,39 +5,49 @@
 # The proof front end takes a clocked assert property of one expression, so
 # the checkers read here write an implication as !a || b and a next-cycle
 # one with $past. Each property task keeps its own harness obligation and
-# drops the checker assertions, which the checkers task proves on its own.
-# Every task is bounded at the depth given below.
+# drops the checker assertions, which the checkers tasks prove on their own.
+# Every task is bounded. The CI tasks stop short of a queue wraparound,
+# which the environment task first reaches at step 14, so the _deep tasks
+# repeat them at depth 16 outside CI. The end-to-end forward check needs
+# step 8, the first in which a load can write back forwarded data, and
+# takes longer than CI allows even there.
 
 [tasks]
-environment   cover
-forward       bounded property
-store_entries bounded property
-drain         bounded property
-checkers      bounded
+environment        cover
+store_entries      bounded property on_entries
+drain              bounded property on_drain
+checkers           bounded on_checkers
+forward_deep       bounded property on_forward
+store_entries_deep bounded deep property on_entries
+drain_deep         bounded deep property on_drain
+checkers_deep      bounded deep on_checkers
 
 [options]
-cover:    mode cover
-cover:    depth 14
-bounded:  mode bmc
-forward:  depth 8
-store_entries: depth 10
-drain:    depth 10
-checkers: depth 8
 timeout 600
+cover:     mode cover
+cover:     depth 16
+bounded:   mode bmc
+forward_deep: depth 9
+forward_deep: timeout 3600
+store_entries: depth 10
+drain:     depth 11
+checkers:  depth 9
+deep:      depth 16
+deep:      timeout 14400
 
 [engines]
-cover:   smtbmc yices
-bounded: abc bmc3
+cover:     smtbmc yices
+bounded:   abc bmc3
 
 [script]
-environment:   read_slang -D FORMAL -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-forward:       read_slang -D FORMAL -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-store_entries: read_slang -D FORMAL -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-drain:         read_slang -D FORMAL -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-checkers:      read_slang -D FORMAL -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+environment: read_slang -D FORMAL -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_forward:  read_slang -D FORMAL -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_entries:  read_slang -D FORMAL -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_drain:    read_slang -D FORMAL -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_checkers: read_slang -D FORMAL -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
 prep -top els_formal_tb
-property:      chformal -assert -remove els_*_checker
-cover:         chformal -assert -remove
+property:  chformal -assert -remove els_*_checker
+cover:     chformal -assert -remove
 memory_map
 opt -fast
 

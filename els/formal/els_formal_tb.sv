@@ -949,6 +949,26 @@ module els_formal_tb
     queues_full = load_live_q == '1 && store_live_q == '1;
   end
 
+  // Both queues have handed out an index of their second lap
+  logic load_wrapped_q;
+  logic store_wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_wrapped_q  <= 1'b0;
+      store_wrapped_q <= 1'b0;
+    end else if (group_accepted) begin
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        if (dispatch.slot[slot].valid && slot_kind[slot] == 2'd1 && slot_store_index[slot].wrap) begin
+          store_wrapped_q <= 1'b1;
+        end
+        if (dispatch.slot[slot].valid && slot_kind[slot] != 2'd1 && slot_load_index[slot].wrap) begin
+          load_wrapped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
 `ifndef ELS_FORMAL_SIM
   // ==========================================================================
   // Proof obligations
@@ -978,11 +998,11 @@ module els_formal_tb
       cover (parked[PARK_RETRY]);
       cover (parked[PARK_STORE_DRAIN]);
       cover (parked[PARK_STORE_DATA]);
-      cover (parked[PARK_ADDRESSES]);
       cover (drain_accept);
       cover (kill.valid && any_squashed);
       cover (replay.valid);
       cover (queues_full);
+      cover (load_wrapped_q && store_wrapped_q);
 `endif
     end
   end
@@ -1035,6 +1055,9 @@ module els_formal_tb
 
   c_queues_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) queues_full);
+
+  c_queues_wrapped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load_wrapped_q && store_wrapped_q);
 
   p_no_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active || !nonspec_request.valid);

@@ -30,12 +30,13 @@ formal_task_lines = cd formal && for file in $(FORMAL_FILES); do \
                         END { if (!found) print file }' $$file.sby; \
                     done
 
-# Each task is its own run, so that its time limit starts with the task. The
+# Each task is its own run with its own folder, so that its time limit starts
+# with the task and parallel runs of one file share no status database. The
 # proof files name their sources relative to their own folder, so they run
 # from there. Any failed, undecided or timed-out task gives a nonzero exit.
 formal_run_tasks = ( $(formal_task_lines) ) | $(1) | \
                    xargs -r -P $(FORMAL_JOBS) -L 1 sh -c \
-                     'cd formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$$0 $$0.sby $$1'
+                     'cd formal && sby -f -d $(abspath $(FORMAL_DIR))/$$0_$$1 $$0.sby $$1'
 
 # ------------------------------------------------------------------------------
 # Targets

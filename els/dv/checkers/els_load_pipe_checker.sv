@@ -18,7 +18,16 @@ module els_load_pipe_checker
   input lq_write_t             load_pipe_load_queue_write_l3,
   input writeback_t            load_pipe_writeback_q,
   input kill_t                 core_kill,
-  input load_pipe_statistics_t load_pipe_csr_statistics_q
+  input load_pipe_statistics_t load_pipe_csr_statistics_q,
+  input sq_search_result_t     search_l3_q,
+  input sq_entry_read_t        store_queue_load_pipe_entry_l3,
+  input load_response_t        response_l3_q,
+  input byte_mask_t            mask_l3,
+  input logic                  sequencer_l3,
+  input exception_e            exception_l3,
+  input logic                  forward_l3,
+  input logic                  cache_data_l3,
+  input config_t               csr_config_q
 );
 
   // ==========================================================================
@@ -126,6 +135,38 @@ module els_load_pipe_checker
     (memory_wake.refill || wake_previous_q.refill)) || (load_pipe_load_queue_write_l3.woken));
 
   // ==========================================================================
+  // Forward source
+  // ==========================================================================
+  // The store queue checker proves the L2 pick to be the youngest older
+  // store on the word. In L3 a load forwards from that pick only when the
+  // full address matches, the store covers every byte and has its data,
+  // and it takes cache data only when there was no pick. Any other load
+  // with a pick parks.
+  logic pick_usable_l3;
+
+  assign pick_usable_l3 =
+    search_l3_q.match && !search_l3_q.atomic && csr_config_q.forward_enable &&
+    store_queue_load_pipe_entry_l3.data_valid &&
+    store_queue_load_pipe_entry_l3.word == response_l3_q.address[PADDR_W-1:3] &&
+    (store_queue_load_pipe_entry_l3.mask & mask_l3) == mask_l3;
+
+  a_forward_from_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_pipe_load_queue_write_l3.valid && forward_l3) ||
+    (pick_usable_l3 && load_pipe_load_queue_write_l3.forwarded &&
+     load_pipe_load_queue_write_l3.store == search_l3_q.store));
+
+  a_cache_without_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_pipe_load_queue_write_l3.valid && cache_data_l3) || !search_l3_q.match);
+
+  a_pick_forwards_or_parks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_pipe_load_queue_write_l3.valid && search_l3_q.match && !sequencer_l3 &&
+      exception_l3 == EXCEPTION_NONE) ||
+    forward_l3 || load_pipe_load_queue_write_l3.park != PARK_NONE);
+
+  // ==========================================================================
   // Statistics
   // ==========================================================================
   a_load_count_matches_writeback :
@@ -173,5 +214,14 @@ bind els_load_pipe els_load_pipe_checker #(
   .load_pipe_load_queue_write_l3  (load_pipe_load_queue_write_l3),
   .load_pipe_writeback_q          (load_pipe_writeback_q),
   .core_kill                      (core_kill),
-  .load_pipe_csr_statistics_q     (load_pipe_csr_statistics_q)
+  .load_pipe_csr_statistics_q     (load_pipe_csr_statistics_q),
+  .search_l3_q                    (search_l3_q),
+  .store_queue_load_pipe_entry_l3 (store_queue_load_pipe_entry_l3),
+  .response_l3_q                  (response_l3_q),
+  .mask_l3                        (stage_l3_q.mask),
+  .sequencer_l3                   (stage_l3_q.sequencer),
+  .exception_l3                   (exception_l3),
+  .forward_l3                     (forward_l3),
+  .cache_data_l3                  (cache_data_l3),
+  .csr_config_q                   (csr_config_q)
 );

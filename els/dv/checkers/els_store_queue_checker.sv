@@ -40,7 +40,9 @@ module els_store_queue_checker
   input logic                                        replay_pick,
   input sq_mask_t                                    restore_onehot,
   input sq_mask_t                                    unknown_onehot,
-  input data_completion_t  [   STORE_DATA_PORTS-1:0] data_completion_d
+  input data_completion_t  [   STORE_DATA_PORTS-1:0] data_completion_d,
+  input allocation_t       [              WIDTH-1:0] dispatch_allocation_a,
+  input kill_t                                       core_kill
 );
 
   localparam int unsigned ENTRIES = STORE_QUEUE_ENTRIES;
@@ -63,6 +65,22 @@ module els_store_queue_checker
   function automatic int unsigned used(input sq_t head, input sq_t tail);
     return (head.wrap == tail.wrap) ? int'(tail.index) - int'(head.index)
                                     : int'(tail.index) + ENTRIES - int'(head.index);
+  endfunction
+
+  function automatic sq_t entry_position(input int unsigned entry);
+    sq_t position;
+    position.index = STORE_INDEX_W'(entry);
+    position.wrap  = (position.index >= store_queue_head_q.index) ? store_queue_head_q.wrap
+                                                                  : ~store_queue_head_q.wrap;
+    return position;
+  endfunction
+
+  function automatic data_t lanes(input byte_mask_t mask);
+    data_t bits;
+    for (int lane = 0; lane < BYTES; lane++) begin
+      bits[8*lane+:8] = {8{mask[lane]}};
+    end
+    return bits;
   endfunction
 
   // ==========================================================================
@@ -212,6 +230,97 @@ module els_store_queue_checker
   a_pick_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (replay_onehot & ~(valid_q & parked_q)) == '0);
+
+  // ==========================================================================
+  // Entry shadow
+  // ==========================================================================
+  // ROB index from dispatch, address from S3 and data from the data port,
+  // kept per entry apart from the queue's own storage
+  rob_t       [ENTRIES-1:0] shadow_rob_q;
+  paddr_t     [ENTRIES-1:0] shadow_physical_q;
+  byte_mask_t [ENTRIES-1:0] shadow_mask_q;
+  data_t      [ENTRIES-1:0] shadow_data_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      if (dispatch_allocation_a[slot].store_valid) begin
+        shadow_rob_q[dispatch_allocation_a[slot].store_index.index] <=
+          dispatch_allocation_a[slot].slot.rob;
+      end
+    end
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+      if (store_pipe_store_queue_write_s3[pipe].valid &&
+          store_pipe_store_queue_write_s3[pipe].address_valid) begin
+        shadow_physical_q[store_pipe_store_queue_write_s3[pipe].index.index] <=
+          store_pipe_store_queue_write_s3[pipe].physical;
+        shadow_mask_q[store_pipe_store_queue_write_s3[pipe].index.index] <=
+          store_pipe_store_queue_write_s3[pipe].mask;
+      end
+    end
+    for (int port = 0; port < STORE_DATA_PORTS; port++) begin
+      if (core_store_data[port].valid) begin
+        shadow_data_q[core_store_data[port].index.index] <= core_store_data[port].data;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entries kept and allocated once
+  // ==========================================================================
+  // An entry leaves only when a kill reaches it before commit, or from the
+  // head when the memory side accepts it or the sequencer releases it. Live
+  // entries always run unbroken from the head.
+  logic     drain_accept;
+  logic     release_taken;
+  sq_mask_t leave_allowed;
+  sq_mask_t live_range;
+
+  assign drain_accept = store_queue_drain_q.valid & memory_drain_ready;
+
+  // A release of an entry that a kill squashes in the same cycle is dropped
+  assign release_taken = atomic_store_queue_release_q & ~entry_squash[store_queue_head_q.index];
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      leave_allowed[entry] = (!committed_q[entry] && rob_killed(shadow_rob_q[entry], core_kill)) ||
+                             (int'(store_queue_head_q.index) == entry &&
+                              (drain_accept || atomic_store_queue_release_q));
+      live_range[entry] = used(store_queue_head_q, entry_position(entry)) < $countones(valid_q);
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    a_entry_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$past(valid_q[entry]) || valid_q[entry] || $past(leave_allowed[entry]));
+  end
+
+  a_entries_unbroken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q == live_range);
+
+  // ==========================================================================
+  // Drain once, in order
+  // ==========================================================================
+  // The head moves by one entry for each store that leaves, so a store is
+  // sent once and the next one sent is the next in program order
+  a_drain_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(drain_accept || release_taken) ||
+    store_queue_head_q == sq_increment($past(store_queue_head_q)));
+
+  a_head_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(drain_accept || release_taken) ||
+    store_queue_head_q == $past(store_queue_head_q));
+
+  a_drain_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !store_queue_drain_q.valid || (
+      store_queue_drain_q.address == shadow_physical_q[store_queue_head_q.index] &&
+      store_queue_drain_q.mask == shadow_mask_q[store_queue_head_q.index] &&
+      ((store_queue_drain_q.data ^ (shadow_data_q[store_queue_head_q.index] <<
+        {shadow_physical_q[store_queue_head_q.index][2:0], 3'b000})) &
+       lanes(store_queue_drain_q.mask)) == '0));
 
   // ==========================================================================
   // Forward search
