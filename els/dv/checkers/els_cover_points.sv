@@ -58,7 +58,6 @@ module els_cover_points
   input lq_access_t [LOAD_QUEUE_ENTRIES-1:0] load_queue_access,
   input park_e      [LOAD_QUEUE_ENTRIES-1:0] load_queue_park,
   input lq_mask_t                            load_queue_ready,
-  input lq_mask_t                            order_candidates,
   input lq_mask_t                            order_entry_killed,
   input lq_mask_t                            order_loss_mask,
   input logic                                order_outstanding,
@@ -478,12 +477,13 @@ module els_cover_points
   // ==========================================================================
   // Meetings
   // ==========================================================================
-  logic search_meets_s3;
-  logic load_in_flight;
-  logic store_s3_write;
-  logic group_valid;
-  logic group_full;
-  logic every_pipe_issues;
+  logic     search_meets_s3;
+  logic     load_in_flight;
+  lq_mask_t violation_any;
+  logic     store_s3_write;
+  logic     group_valid;
+  logic     group_full;
+  logic     every_pipe_issues;
 
   always_comb begin
     search_meets_s3 = 1'b0;
@@ -504,6 +504,10 @@ module els_cover_points
     end
     load_in_flight = (load_valid_l2_q | load_valid_l3_q) != '0;
     store_s3_write = 1'b0;
+    violation_any  = '0;
+    for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
+      violation_any |= load_queue_order_violation_s4[pipe];
+    end
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
       store_s3_write |= store_pipe_store_queue_write_s3[pipe].valid;
     end
@@ -642,6 +646,18 @@ module els_cover_points
   end
 
   assign first_cycle = els_csr_ready_o & ~ready_seen_q;
+
+  // An issue needs an entry dispatched the cycle before, so the issue on
+  // every pipe comes in the second cycle
+  logic second_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_cycle_q <= 1'b0;
+    end else begin
+      second_cycle_q <= first_cycle;
+    end
+  end
 
   // Forwarded loads by size and offset
   logic [7:0] forward_byte;
@@ -946,9 +962,9 @@ module els_cover_points
   c_kill_two_after_replay :
   cover property (replay_2_q && kill_inclusive && core_els_kill_i.rob == replay_rob_2_q);
   c_kill_drops_replay :
-  cover property ((order_candidates & order_entry_killed) != '0);
+  cover property (((violation_any | order_loss_mask) & order_entry_killed) != '0);
   c_replay_behind_outstanding :
-  cover property (order_outstanding && (order_candidates != '0) && !order_pick_valid);
+  cover property (order_outstanding && ((violation_any | order_loss_mask) != '0) && !order_pick_valid);
 
   // other meeting rules
   c_search_meets_s3 :
@@ -980,8 +996,8 @@ module els_cover_points
   cover property (first_cycle && csr_els_request_i.valid);
   c_first_cycle_full_group :
   cover property (first_cycle && group_full);
-  c_first_cycle_every_pipe :
-  cover property (first_cycle && every_pipe_issues);
+  c_second_cycle_every_pipe :
+  cover property (second_cycle_q && every_pipe_issues);
 
 endmodule : els_cover_points
 
@@ -1031,7 +1047,6 @@ bind els_top els_cover_points u_cover_points (
   .load_queue_access               (u_load_queue.access_q),
   .load_queue_park                 (u_load_queue.park_q),
   .load_queue_ready                (u_load_queue.u_park.ready),
-  .order_candidates                (u_order.candidates),
   .order_entry_killed              (u_order.entry_killed),
   .order_loss_mask                 (u_order.loss_mask_q),
   .order_outstanding               (u_order.outstanding_q),

@@ -33,9 +33,11 @@ module els_litmus_cover #(
   logic        [ 6:0]      fenced_seen;
   logic        [ 6:0]      unfenced_seen;
 
+  // The litmus tasks record an outcome at a rising edge, so the count is
+  // compared at the falling edge to stay clear of that race.
   initial counted_q = 0;
 
-  always @(posedge clk_i) counted_q <= litmus_cover_count;
+  always @(negedge clk_i) counted_q <= litmus_cover_count;
 
   assign seen   = litmus_cover_count != counted_q;
   assign values = litmus_cover_values;
@@ -75,7 +77,7 @@ module els_litmus_cover #(
   // ==========================================================================
   // Cover points
   // ==========================================================================
-  default clocking cover_clock @(posedge clk_i);
+  default clocking cover_clock @(negedge clk_i);
   endclocking
 
   // message passing, y then x on the reader
