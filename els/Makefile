@@ -47,6 +47,7 @@ PROGRAMS_BUILD_DIR := build/programs
 SPIKE_VENV         := build/venv
 include dv/programs/programs.mk
 include model/model.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # ------------------------------------------------------------------------------
@@ -86,6 +87,7 @@ help:
 	@echo "make test     regression on the simulator, a subset on Verilator"
 	@echo "make model    the two ordering models, outside CI"
 	@echo "make mutants  mutant rows, each against its own test"
+	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "make formal   queue proofs in CI time, then the harness in the simulator"
 	@echo "make formal-deep  proof tasks that run past the CI limit, outside CI"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
@@ -113,6 +115,8 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
 
+# The Verilator lines use the coverage build, so that make coverage finds
+# every build done and compiles nothing again.
 test: regs-check programs
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
@@ -121,8 +125,8 @@ test: regs-check programs
 	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
 	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
 	  --run '$(SIM_RUN)' --lines all \
-	  --simulator verilator --check '' --compile '$(VERILATOR_COMPILE)' \
-	  --run '$(VERILATOR_RUN)' --lines $(VERILATOR_LINES)
+	  --simulator verilator --check '' --compile '$(COVERAGE_COMPILE)' \
+	  --run '$(COVERAGE_RUN)' --lines $(VERILATOR_LINES)
 
 # ------------------------------------------------------------------------------
 # Mutants

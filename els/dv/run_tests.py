@@ -155,6 +155,7 @@ class Simulator:
         }
         if line is not None:
             fields["seed"] = line.seed
+            fields["test"] = line.test
             fields["plusargs"] = (f"+test={line.test} +seed={line.seed} "
                                   f"+cycles={line.cycles} {line.extra} {self.options.plusargs}")
         return fields
