@@ -62,12 +62,14 @@ module els_load_queue_park
   end
 
   function automatic logic wake_match(input park_e park, input handle_t handle, input wake_t wake);
+    logic match;
     case (park)
-      PARK_FILL:   return wake.fill[handle];
-      PARK_REFILL: return wake.refill;
-      PARK_RETRY:  return |wake.fill;
-      default:     return 1'b0;
+      PARK_FILL:   match = wake.fill[handle];
+      PARK_REFILL: match = wake.refill;
+      PARK_RETRY:  match = |wake.fill;
+      default:     match = 1'b0;
     endcase
+    return match;
   endfunction
 
   // ==========================================================================
