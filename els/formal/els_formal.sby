@@ -6,19 +6,31 @@
 # the checkers read here write an implication as !a || b and a next-cycle
 # one with $past. Each property task keeps its own harness obligation and
 # drops the checker assertions, which the checkers tasks prove on their own.
-# Every task is bounded. The CI tasks stop short of a queue wraparound,
-# which the environment task first reaches at step 14, so the _deep tasks
-# repeat them at depth 16 outside CI. The end-to-end forward check needs
-# step 8, the first in which a load can write back forwarded data, and
-# takes longer than CI allows even there.
+# Each inv_ task proves one store-side invariant in one step of induction
+# from all of them held in the cycle before, so together they are
+# inductive. The store_entries and drain_progress tasks take the same step
+# for their obligations, which makes both unbounded. The bounded tasks
+# assume the invariants, which prunes no reachable state and speeds the
+# search. A store-queue wraparound first comes at step 14, past the CI
+# depths of drain and checkers, so the _deep tasks repeat them at depth 15
+# outside CI.
 
 [tasks]
 environment        cover
-store_entries      bounded property on_entries
+inv_reset          unbounded
+inv_pointers       unbounded
+inv_live           unbounded
+inv_entries        unbounded
+inv_commit         unbounded
+inv_rob            unbounded
+inv_restore        unbounded
+inv_drain          unbounded
+inv_sequencer      unbounded
+store_entries      unbounded
+drain_progress     unbounded
 drain              bounded property on_drain
 checkers           bounded on_checkers
 forward_deep       bounded property on_forward
-store_entries_deep bounded deep property on_entries
 drain_deep         bounded deep property on_drain
 checkers_deep      bounded deep on_checkers
 
@@ -26,25 +38,37 @@ checkers_deep      bounded deep on_checkers
 timeout 600
 cover:     mode cover
 cover:     depth 16
+unbounded: mode prove
+unbounded: depth 1
 bounded:   mode bmc
+drain:     depth 12
+checkers:  depth 13
 forward_deep: depth 9
 forward_deep: timeout 3600
-store_entries: depth 10
-drain:     depth 11
-checkers:  depth 9
-deep:      depth 16
-deep:      timeout 14400
+deep:      depth 15
+deep:      timeout 86400
 
 [engines]
 cover:     smtbmc yices
+unbounded: smtbmc yices
 bounded:   abc bmc3
 
 [script]
-environment: read_slang -D FORMAL -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_forward:  read_slang -D FORMAL -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_entries:  read_slang -D FORMAL -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_drain:    read_slang -D FORMAL -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_checkers: read_slang -D FORMAL -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+environment:    read_slang -D FORMAL -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+inv_reset:      read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=0 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_pointers:   read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=1 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_live:       read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=2 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_entries:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=3 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_commit:     read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=4 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_rob:        read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=5 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_restore:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=6 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_drain:      read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=7 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_sequencer:  read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=8 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+store_entries:  read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+drain_progress: read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN_PROGRESS -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+on_forward:     read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_drain:       read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_checkers:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
 prep -top els_formal_tb
 property:  chformal -assert -remove els_*_checker
 cover:     chformal -assert -remove

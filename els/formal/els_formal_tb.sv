@@ -931,6 +931,183 @@ module els_formal_tb
   end
 
   // ==========================================================================
+  // Store-side invariants
+  // ==========================================================================
+  // Each holds in every reachable state, and all of them held in one cycle
+  // carry the store-entry and drain-progress obligations into the next.
+  // They read registers inside the block by name, so a renamed register
+  // breaks these proofs and not the design.
+  localparam int unsigned STORE_INVARIANTS = 9;
+
+  function automatic logic sq_within(input sq_t first, input sq_t last);
+    return 32'(first.index) < SQ_ENTRIES && 32'(last.index) < SQ_ENTRIES &&
+           ((first.wrap == last.wrap) ? last.index >= first.index : last.index <= first.index);
+  endfunction
+
+  function automatic sq_t sq_position(input int unsigned entry, input sq_t head);
+    sq_t position;
+    position.index = STORE_INDEX_W'(entry);
+    position.wrap  = (position.index >= head.index) ? head.wrap : ~head.wrap;
+    return position;
+  endfunction
+
+  sq_t                      dut_store_tail;
+  sq_t                      dut_store_head;
+  sq_t                      dut_tail_pending;
+  logic [STORE_COUNT_W-1:0] store_committed_count;
+  sq_t                      store_commit_point;
+  logic [SQ_ENTRIES-1:0]    store_in_range;
+  logic [SQ_ENTRIES-1:0]    store_prefix;
+  logic                     rob_window_kept;
+  logic                     rob_ordered;
+
+  assign dut_store_tail = u_dut.u_dispatch.store_tail_q;
+  assign dut_store_head = u_dut.u_store_queue.head_q;
+
+  // Tail that dispatch holds once the restores under way have landed
+  always_comb begin
+    dut_tail_pending = dut_store_tail;
+    if (u_dut.u_store_queue.restore_d.valid) begin
+      dut_tail_pending = u_dut.u_store_queue.restore_d.tail;
+    end else if (u_dut.u_store_queue.restore_q.valid) begin
+      dut_tail_pending = u_dut.u_store_queue.restore_q.tail;
+    end
+  end
+
+  // Live range and committed prefix
+  always_comb begin
+    store_committed_count = STORE_COUNT_W'($countones(store_live_q & store_committed_q));
+    store_commit_point    = sq_add(store_head_q, store_committed_count);
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [STORE_COUNT_W-1:0] rank;
+      rank                  = sq_distance(store_head_q, sq_position(entry, store_head_q));
+      store_in_range[entry] = rank < store_used;
+      store_prefix[entry]   = rank < store_committed_count;
+    end
+  end
+
+  // Every operation in the ROB window holds the store position that follows
+  // the stores before it, and each store's entry holds its ROB index
+  always_comb begin
+    sq_t expected;
+    expected        = store_commit_point;
+    rob_window_kept = 1'b1;
+    for (int slot = 0; slot < ROB_ENTRIES; slot++) begin
+      rob_t entry;
+      entry = rob_step(rob_head_q, ROB_COUNT_W'(slot));
+      if (ROB_COUNT_W'(slot) < rob_used) begin
+        if (rob_store_position_q[entry.index] != expected) begin
+          rob_window_kept = 1'b0;
+        end
+        if (rob_kind_q[entry.index] == 2'd1) begin
+          if (store_rob_q[expected.index] != entry) begin
+            rob_window_kept = 1'b0;
+          end
+          expected = sq_increment(expected);
+        end
+      end
+    end
+    if (expected != store_tail_q) begin
+      rob_window_kept = 1'b0;
+    end
+    rob_ordered = (rob_head_q.wrap == rob_tail_q.wrap) ? rob_tail_q.index >= rob_head_q.index
+                                                        : rob_tail_q.index <= rob_head_q.index;
+  end
+
+  logic [STORE_INVARIANTS-1:0] store_invariant;
+  logic [STORE_INVARIANTS-1:0] store_invariant_held_q;
+
+  always_comb begin
+    store_invariant = '1;
+
+    // Reset release and an empty shadow before it
+    store_invariant[0] = u_dut.u_reset_sync.sync_q == release_q && release_q != 2'b10 &&
+                         (active || (rob_used == '0 && store_live_q == '0 &&
+                                     store_head_q == '0 && store_tail_q == '0 &&
+                                     drain_wait_q == '0));
+
+    if (active) begin
+      // Pointers
+      store_invariant[1] = sq_within(store_head_q, store_tail_q) &&
+                           sq_within(store_head_q, dut_store_tail) &&
+                           dut_store_head == store_head_q && rob_ordered &&
+                           sq_distance(store_head_q, store_tail_q) <=
+                             sq_distance(store_head_q, dut_store_tail) &&
+                           32'(u_dut.u_dispatch.free_stores_q) +
+                             32'(sq_distance(store_head_q, dut_store_tail)) <= SQ_ENTRIES;
+
+      // Live entries run from head to tail
+      store_invariant[2] = store_live_q == store_in_range;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (store_live_q[entry] &&
+            store_position_q[entry] != sq_position(entry, store_head_q)) begin
+          store_invariant[2] = 1'b0;
+        end
+      end
+
+      // Block's entries match the shadow
+      store_invariant[3] = store_valid_dut == store_live_q &&
+                           ((u_dut.u_store_queue.atomic_q & store_live_q) == '0);
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (store_live_q[entry] &&
+            (!store_rob_matches[entry] ||
+             u_dut.u_store_queue.committed_q[entry] != store_committed_q[entry])) begin
+          store_invariant[3] = 1'b0;
+        end
+      end
+
+      // Committed stores lead from the head, and the commit pointer follows
+      store_invariant[4] = ((store_committed_q ^ store_prefix) & store_live_q) == '0 &&
+                           u_dut.u_store_queue.commit_q == store_commit_point;
+
+      // ROB window against the queue
+      store_invariant[5] = rob_window_kept;
+
+      // Kill, restore and block
+      store_invariant[6] =
+        (!u_dut.u_dispatch.kill_seen_q || u_dut.u_dispatch.block_q) &&
+        (u_dut.u_store_queue.squash_q == '0 || u_dut.u_dispatch.kill_seen_q) &&
+        (!u_dut.u_store_queue.restore_q.valid || u_dut.u_dispatch.block_q) &&
+        dut_tail_pending == store_tail_q &&
+        (!u_dut.u_store_queue.restore_q.valid ||
+         (sq_within(store_head_q, u_dut.u_store_queue.restore_q.tail) &&
+          sq_distance(store_head_q, store_tail_q) <=
+            sq_distance(store_head_q, u_dut.u_store_queue.restore_q.tail) &&
+          sq_distance(store_head_q, u_dut.u_store_queue.restore_q.tail) <=
+            sq_distance(store_head_q, dut_store_tail)));
+
+      // Drain port
+      store_invariant[7] =
+        (!drain.valid || drain_expected) &&
+        (drain_wait_q == '0 || (drain_wait_q == 2'd1 && drain.valid));
+
+      // No AMO or SC anywhere, so the sequencer never shields a store entry
+      store_invariant[8] =
+        !u_dut.u_atomic.irrevocable_store_q &&
+        (u_dut.u_atomic.state_q == '0 ||
+         (u_dut.u_atomic.operation_q.operation != 2'd0 &&
+          u_dut.u_atomic.operation_q.operation != 2'd2)) &&
+        (!u_dut.u_atomic.request_valid_q ||
+         (u_dut.u_atomic.request_kind_q != NONSPEC_LOCKED_READ &&
+          u_dut.u_atomic.request_kind_q != NONSPEC_CONDITIONAL_WRITE)) &&
+        (!u_dut.u_atomic.load_queue_atomic_head_q.valid ||
+         (u_dut.u_atomic.load_queue_atomic_head_q.kind != KIND_AMO &&
+          u_dut.u_atomic.load_queue_atomic_head_q.kind != KIND_SC));
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        if (u_dut.u_load_queue.valid_q[entry] &&
+            (u_dut.u_load_queue.static_q[entry].kind == KIND_AMO ||
+             u_dut.u_load_queue.static_q[entry].kind == KIND_SC)) begin
+          store_invariant[8] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    store_invariant_held_q <= store_invariant | {STORE_INVARIANTS{!rst_ni}};
+  end
+
+  // ==========================================================================
   // Environment reach
   // ==========================================================================
   logic [LOAD_PIPES-1:0] forwarded;
@@ -973,6 +1150,17 @@ module els_formal_tb
   // ==========================================================================
   // Proof obligations
   // ==========================================================================
+`ifdef ELS_STORE_INVARIANTS
+  always_comb begin
+    assume (store_invariant_held_q == '1);
+`ifdef ELS_STORE_INVARIANT_SELECT
+    if (rst_ni) begin
+      assert (store_invariant[`ELS_STORE_INVARIANT_SELECT]);
+    end
+`endif
+  end
+`endif
+
   always_comb begin
     if (active) begin
 `ifdef ELS_PROPERTY_FORWARD
@@ -986,6 +1174,8 @@ module els_formal_tb
 `endif
 `ifdef ELS_PROPERTY_DRAIN
       assert (drain_ordered);
+`endif
+`ifdef ELS_PROPERTY_DRAIN_PROGRESS
       assert (drain_progress);
 `endif
 `ifdef ELS_ENVIRONMENT
@@ -1003,6 +1193,8 @@ module els_formal_tb
       cover (replay.valid);
       cover (queues_full);
       cover (load_wrapped_q && store_wrapped_q);
+      cover (store_wrapped_q);
+      cover (store_head_q.wrap);
 `endif
     end
   end
@@ -1031,6 +1223,9 @@ module els_formal_tb
 
   p_drain_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active || drain_progress);
+
+  p_store_invariants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_invariant == '1);
 
   c_forward :
   cover property (@(posedge clk_i) disable iff (!rst_ni) forwarded != '0);
