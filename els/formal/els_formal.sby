@@ -17,6 +17,7 @@
 
 [tasks]
 environment        cover
+park_addresses_deep cover deep_cover
 inv_reset          unbounded
 inv_pointers       unbounded
 inv_live           unbounded
@@ -38,6 +39,8 @@ checkers_deep      bounded deep on_checkers
 timeout 600
 cover:     mode cover
 cover:     depth 16
+deep_cover: depth 24
+deep_cover: timeout 14400
 unbounded: mode prove
 unbounded: depth 1
 bounded:   mode bmc
@@ -54,21 +57,22 @@ unbounded: smtbmc yices
 bounded:   abc bmc3
 
 [script]
-environment:    read_slang -D FORMAL -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-inv_reset:      read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=0 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_pointers:   read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=1 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_live:       read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=2 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_entries:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=3 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_commit:     read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=4 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_rob:        read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=5 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_restore:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=6 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_drain:      read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=7 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-inv_sequencer:  read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=8 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-store_entries:  read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-drain_progress: read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN_PROGRESS -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
-on_forward:     read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_drain:       read_slang -D FORMAL -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-on_checkers:    read_slang -D FORMAL -D ELS_STORE_INVARIANTS -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+environment:    read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+park_addresses_deep: read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_COVER_PARK_ADDRESSES -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_reset:      read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=0 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_pointers:   read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=1 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_live:       read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=2 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_entries:    read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=3 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_commit:     read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=4 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_rob:        read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=5 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_restore:    read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=6 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_drain:      read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=7 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+inv_sequencer:  read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=8 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+store_entries:  read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_STORE_ENTRIES -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+drain_progress: read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN_PROGRESS -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
+on_forward:     read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_FORWARD -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_drain:       read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_PROPERTY_DRAIN -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
+on_checkers:    read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
 prep -top els_formal_tb
 property:  chformal -assert -remove els_*_checker
 cover:     chformal -assert -remove

@@ -452,8 +452,8 @@ module els_formal_tb
   // Memory side
   // ==========================================================================
   // Translation keeps the low PADDR_W bits of the virtual address. Every
-  // request is answered in its cycle. Store translation misses and I/O
-  // regions are left out.
+  // request is answered in its cycle. I/O regions are left out, and store
+  // translation misses are left out unless ELS_STORE_MISS is defined.
   always_comb begin
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       load_response[pipe]         = '0;
@@ -467,9 +467,13 @@ module els_formal_tb
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
       translation_response[pipe]         = '0;
       translation_response[pipe].valid   = translation_request[pipe].valid;
+`ifdef ELS_STORE_MISS
+      translation_response[pipe].result  = translation_result_e'(choice_translation_result_i[pipe]);
+`else
       translation_response[pipe].result  = (choice_translation_result_i[pipe] == 2'd1)
                                          ? TRANSLATION_HIT
                                          : translation_result_e'(choice_translation_result_i[pipe]);
+`endif
       translation_response[pipe].address = translation_request[pipe].address[PADDR_W-1:0];
     end
     wake.fill          = active ? (choice_fill_i & handle_busy_q) : '0;
@@ -484,23 +488,30 @@ module els_formal_tb
   // ==========================================================================
   // Store pipe shadow
   // ==========================================================================
-  // A store address is known from its S3 cycle on. Translation misses are
-  // left out, so every store issued by the core reaches S3 in order.
+  // A store address is known from its S3 cycle on. A store that misses in
+  // translation parks there and stays unknown until its replay from the
+  // queue's slot passes S3.
+  store_slot_t                store_slot_s1;
   logic                 [2:1] store_stage_valid_q;
   logic [STORE_INDEX_W-1:0]   store_stage_entry_q [3];
   rob_t                       store_stage_rob_q   [3];
   paddr_t                     store_stage_address_q[3];
   logic                       store_stage_fault_q;
+  logic                       store_stage_miss_q;
   logic                       store_write_s3;
+  logic                       store_write_known_s3;
   logic [STORE_INDEX_W-1:0]   store_write_entry_s3;
   logic                       store_write_fault_s3;
   byte_mask_t                 store_write_mask_s3;
+
+  assign store_slot_s1 = u_dut.store_queue_store_pipe_slot_s1;
 
   always_comb begin
     store_write_entry_s3 = store_stage_entry_q[2];
     store_write_s3       = store_stage_valid_q[2] &&
                            store_live_q[store_write_entry_s3] &&
                            store_rob_q[store_write_entry_s3] == store_stage_rob_q[2];
+    store_write_known_s3 = store_write_s3 && !store_stage_miss_q;
     store_write_mask_s3  = size_mask(store_size_q[store_write_entry_s3],
                                      store_stage_address_q[2][2:0]);
     store_write_fault_s3 = store_stage_fault_q ||
@@ -527,7 +538,7 @@ module els_formal_tb
       store_fault_now[entry]   = store_fault_q[entry];
       store_address_now[entry] = store_address_q[entry];
       store_mask_now[entry]    = store_mask_q[entry];
-      if (store_write_s3 && store_write_entry_s3 == STORE_INDEX_W'(entry)) begin
+      if (store_write_known_s3 && store_write_entry_s3 == STORE_INDEX_W'(entry)) begin
         store_known_now[entry]   = 1'b1;
         store_fault_now[entry]   = store_write_fault_s3;
         store_address_now[entry] = store_stage_address_q[2];
@@ -667,6 +678,7 @@ module els_formal_tb
       replay_rob_q         <= '0;
       store_stage_valid_q  <= '0;
       store_stage_fault_q  <= 1'b0;
+      store_stage_miss_q   <= 1'b0;
     end else begin
       load_allowed_q  <= load_allowed;
       store_allowed_q <= store_allowed;
@@ -780,16 +792,25 @@ module els_formal_tb
       store_stage_entry_q[1]   <= store_issue[0].index.index;
       store_stage_rob_q[1]     <= store_rob_q[store_issue[0].index.index];
       store_stage_address_q[1] <= PADDR_W'(store_issue[0].base);
+      if (store_slot_s1.valid) begin
+        store_stage_valid_q[1]   <= 1'b1;
+        store_stage_entry_q[1]   <= store_slot_s1.index.index;
+        store_stage_rob_q[1]     <= store_rob_q[store_slot_s1.index.index];
+        store_stage_address_q[1] <= PADDR_W'(store_slot_s1.address);
+      end
       store_stage_valid_q[2]   <= store_stage_valid_q[1];
       store_stage_entry_q[2]   <= store_stage_entry_q[1];
       store_stage_rob_q[2]     <= store_stage_rob_q[1];
       store_stage_address_q[2] <= store_stage_address_q[1];
       store_stage_fault_q      <= translation_response[0].valid &&
-                                  translation_response[0].result != TRANSLATION_HIT;
+                                  translation_response[0].result != TRANSLATION_HIT &&
+                                  translation_response[0].result != TRANSLATION_MISS;
+      store_stage_miss_q       <= translation_response[0].valid &&
+                                  translation_response[0].result == TRANSLATION_MISS;
       if (store_issue[0].valid) begin
         store_issued_q[store_issue[0].index.index] <= 1'b1;
       end
-      if (store_write_s3) begin
+      if (store_write_known_s3) begin
         store_known_q[store_write_entry_s3]   <= 1'b1;
         store_fault_q[store_write_entry_s3]   <= store_write_fault_s3;
         store_address_q[store_write_entry_s3] <= store_stage_address_q[2];
@@ -1195,6 +1216,13 @@ module els_formal_tb
       cover (load_wrapped_q && store_wrapped_q);
       cover (store_wrapped_q);
       cover (store_head_q.wrap);
+`ifdef ELS_STORE_MISS
+      cover ((u_dut.u_store_queue.parked_q & store_valid_dut) != '0);
+      cover (store_slot_s1.valid);
+`endif
+`endif
+`ifdef ELS_COVER_PARK_ADDRESSES
+      cover (parked[PARK_ADDRESSES]);
 `endif
     end
   end
@@ -1247,6 +1275,13 @@ module els_formal_tb
 
   c_park_addresses :
   cover property (@(posedge clk_i) disable iff (!rst_ni) parked[PARK_ADDRESSES]);
+
+  c_store_parked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_dut.u_store_queue.parked_q & store_valid_dut) != '0);
+
+  c_store_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) store_slot_s1.valid);
 
   c_queues_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) queues_full);
