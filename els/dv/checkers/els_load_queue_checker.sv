@@ -41,7 +41,15 @@ module els_load_queue_checker
   input sq_mask_t                                  store_queue_data_valid_q,
   input sq_pointer_t                               store_queue_oldest_unknown_q,
   input lq_write_t        [        LOAD_PIPES-1:0] load_pipe_load_queue_write_l3,
-  input lq_mask_t         [        LOAD_PIPES-1:0] entry_write_l3
+  input lq_mask_t         [        LOAD_PIPES-1:0] entry_write_l3,
+
+  // Replay scheduler state
+  input lq_mask_t                            park_ready,
+  input lq_mask_t                            park_woken_q,
+  input logic     [$clog2(RETRY_CYCLES)-1:0] park_retry_q             [LOAD_QUEUE_ENTRIES],
+  input lq_mask_t                            park_replay_pick_q,
+  input logic                                park_replay_reserved_q,
+  input logic                                park_sequencer_reserved_q
 );
 
   // ==========================================================================
@@ -371,12 +379,8 @@ module els_load_queue_checker
   logic     [PARKED_W-1:0] parked_age_q        [LOAD_QUEUE_ENTRIES];
   lq_mask_t                restart;
   lq_mask_t                older_issue;
-  logic     [        31:0] cycle_q;
-  logic     [        31:0] wait_start_q        [LOAD_QUEUE_ENTRIES];
-  logic     [        31:0] issue_time_q        [LOAD_QUEUE_ENTRIES];
-  lq_mask_t                issue_seen_q;
-  logic     [        31:0] taken_time_q;
-  logic                    taken_seen_q;
+  lq_mask_t                issued_since_q      [LOAD_QUEUE_ENTRIES];
+  lq_mask_t                taken_since_q;
 
   assign slot_replay = load_queue_load_pipe_slot_l1.valid && !load_queue_load_pipe_slot_l1.sequencer;
   assign killing = core_kill.valid || core_kill.flush;
@@ -433,10 +437,8 @@ module els_load_queue_checker
         entry - int'(load_queue_head_q.index) :
         entry + LOAD_QUEUE_ENTRIES - int'(load_queue_head_q.index);
       older_issue[entry] = slot_replay && (issued_rank < entry_rank);
-      restart[entry] = killing ||
-        (older_issue[entry] && issue_seen_q[issued] &&
-         (issue_time_q[issued] >= wait_start_q[entry])) ||
-        (load_queue_atomic_taken_l1 && taken_seen_q && (taken_time_q >= wait_start_q[entry]));
+      restart[entry] = killing || (older_issue[entry] && issued_since_q[entry][issued]) ||
+        (load_queue_atomic_taken_l1 && taken_since_q[entry]);
     end
   end
 
@@ -444,10 +446,11 @@ module els_load_queue_checker
     if (!rst_ni) begin
       waiting_q <= '0;
       for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
-        wait_age_q[entry]   <= '0;
-        parked_age_q[entry] <= '0;
-        wait_start_q[entry] <= '0;
+        wait_age_q[entry]     <= '0;
+        parked_age_q[entry]   <= '0;
+        issued_since_q[entry] <= '0;
       end
+      taken_since_q <= '0;
     end else begin
       for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
         // Awake until issued
@@ -475,51 +478,50 @@ module els_load_queue_checker
           parked_age_q[entry] <= parked_age_q[entry] + 1'b1;
         end
 
-        // Age and start of the wait
+        // Age of the wait, and the issues and sequencer results since its
+        // start, the cycle of the start included
         if (!waiting_q[entry] || entry_written[entry] || restart[entry]) begin
-          wait_age_q[entry]   <= AGE_W'(1);
-          wait_start_q[entry] <= cycle_q;
-        end else if (wait_age_q[entry] != AGE_W'(WAKE_BOUND + 1)) begin
-          wait_age_q[entry] <= wait_age_q[entry] + 1'b1;
+          wait_age_q[entry]     <= AGE_W'(1);
+          issued_since_q[entry] <= entry_issue;
+          taken_since_q[entry]  <= load_queue_atomic_taken_l1;
+        end else begin
+          if (wait_age_q[entry] != AGE_W'(WAKE_BOUND + 1)) begin
+            wait_age_q[entry] <= wait_age_q[entry] + 1'b1;
+          end
+          issued_since_q[entry] <= issued_since_q[entry] | entry_issue;
+          taken_since_q[entry]  <= taken_since_q[entry] | load_queue_atomic_taken_l1;
         end
-      end
-    end
-  end
-
-  // Last issue of every entry and last sequencer result in the slot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycle_q      <= '0;
-      issue_seen_q <= '0;
-      taken_seen_q <= 1'b0;
-      taken_time_q <= '0;
-      for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
-        issue_time_q[entry] <= '0;
-      end
-    end else begin
-      cycle_q <= cycle_q + 32'd1;
-      for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
-        if (entry_issue[entry]) begin
-          issue_seen_q[entry] <= 1'b1;
-          issue_time_q[entry] <= cycle_q;
-        end
-      end
-      if (load_queue_atomic_taken_l1) begin
-        taken_seen_q <= 1'b1;
-        taken_time_q <= cycle_q;
       end
     end
   end
 
   for (genvar entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin : g_wake
+    // Invariants of the bound: a waiting load is ready for the scheduler or
+    // on its way to L1, and the scheduler's retry count matches the age here
+    a_wake_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !waiting_q[entry] || park_ready[entry] || entry_issue[entry] ||
+        (park_replay_reserved_q && !park_sequencer_reserved_q && park_replay_pick_q[entry]));
+
+    a_retry_age :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(valid_q[entry] && (park_q[entry] == PARK_RETRY) && !park_woken_q[entry]) ||
+        (parked_age_q[entry] == PARKED_W'(park_retry_q[entry]) + 1'b1));
+
     a_wake_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !waiting_q[entry] || (wait_age_q[entry] <= AGE_W'(WAKE_BOUND)));
 
-    // The bound is reached, so it is exact
+    // The bound is reached, so it is exact. Without a sequencer result in
+    // the wait the load issues one cycle earlier at most.
     c_wake_bound :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
       waiting_q[entry] && entry_issue[entry] && (wait_age_q[entry] == AGE_W'(WAKE_BOUND)));
+
+    c_wake_replays :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting_q[entry] && entry_issue[entry] && !taken_since_q[entry] &&
+        (wait_age_q[entry] == AGE_W'(WAKE_BOUND - 1)));
   end
 
   // ==========================================================================
@@ -573,4 +575,12 @@ module els_load_queue_checker
 
 endmodule : els_load_queue_checker
 
-bind els_load_queue els_load_queue_checker u_checker (.*);
+bind els_load_queue els_load_queue_checker u_checker (
+  .*,
+  .park_ready               (u_park.ready),
+  .park_woken_q             (u_park.woken_q),
+  .park_retry_q             (u_park.retry_q),
+  .park_replay_pick_q       (u_park.replay_pick_q),
+  .park_replay_reserved_q   (u_park.replay_reserved_q),
+  .park_sequencer_reserved_q(u_park.sequencer_reserved_q)
+);

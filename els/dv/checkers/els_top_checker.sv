@@ -11,10 +11,11 @@ module els_top_checker
   input logic rst_ni,
 
   // Ports
-  input commit_t    core_els_commit_i,
-  input kill_t      core_els_kill_i,
-  input line_loss_t memory_els_line_loss_i,
-  input replay_t    els_core_replay_o,
+  input commit_t       core_els_commit_i,
+  input kill_t         core_els_kill_i,
+  input line_loss_t    memory_els_line_loss_i,
+  input replay_t       els_core_replay_o,
+  input commit_limit_t els_core_commit_limit_o,
 
   // Dispatch and queue heads
   input dispatch_status_t dispatch_status_q,
@@ -279,6 +280,31 @@ module els_top_checker
   c_unbound :
   cover property (@(posedge clk_i) disable iff (!rst_ni) unbound_now != '0);
 
+  // The replay names the unbound load itself, and later that load is the
+  // oldest one not yet retired, performed, and still held by the commit
+  // limit until the core's kill arrives
+  lq_mask_t held;
+
+  always_comb begin
+    logic unperformed_seen;
+    unperformed_seen = 1'b0;
+    held             = '0;
+    for (int unsigned step = 0; step < LOAD_QUEUE_ENTRIES; step++) begin
+      int unsigned entry;
+      entry = (int'(load_queue_head_q.index) + step) % LOAD_QUEUE_ENTRIES;
+      held[entry] = !unperformed_seen && load_valid_q[entry] && load_performed_q[entry] &&
+        els_core_commit_limit_o.valid &&
+        !rob_before(load_static_q[entry].rob, els_core_commit_limit_o.rob);
+      unperformed_seen |= load_valid_q[entry] && !load_performed_q[entry];
+    end
+  end
+
+  c_unbound_replayed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (unbound_q & replayed_now) != '0);
+
+  c_replayed_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (unbound_q & replayed_q & held) != '0);
+
   c_load_wrap :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     load_queue_head_q.wrap && (load_valid_q == '1));
@@ -286,23 +312,24 @@ module els_top_checker
 endmodule : els_top_checker
 
 bind els_top els_top_checker u_top_checker (
-  .clk_i                 (clk_i),
-  .rst_ni                (rst_sync_n),
-  .core_els_commit_i     (core_els_commit_i),
-  .core_els_kill_i       (core_els_kill_i),
-  .memory_els_line_loss_i(memory_els_line_loss_i),
-  .els_core_replay_o     (els_core_replay_o),
-  .dispatch_status_q     (dispatch_status_q),
-  .load_queue_head_q     (load_queue_head_q),
-  .store_queue_head_q    (store_queue_head_q),
-  .load_valid_q          (u_load_queue.valid_q),
-  .load_performed_q      (u_load_queue.performed_q),
-  .load_address_valid_q  (u_load_queue.address_valid_q),
-  .load_commit           (u_load_queue.entry_commit),
-  .load_static_q         (u_load_queue.static_q),
-  .load_access_q         (u_load_queue.access_q),
-  .store_valid_q         (u_store_queue.valid_q),
-  .store_allocate_a      (u_store_queue.entry_allocate_a),
-  .store_squash          (u_store_queue.entry_squash),
-  .store_free            (u_store_queue.entry_free)
+  .clk_i                  (clk_i),
+  .rst_ni                 (rst_sync_n),
+  .core_els_commit_i      (core_els_commit_i),
+  .core_els_kill_i        (core_els_kill_i),
+  .memory_els_line_loss_i (memory_els_line_loss_i),
+  .els_core_replay_o      (els_core_replay_o),
+  .els_core_commit_limit_o(els_core_commit_limit_o),
+  .dispatch_status_q      (dispatch_status_q),
+  .load_queue_head_q      (load_queue_head_q),
+  .store_queue_head_q     (store_queue_head_q),
+  .load_valid_q           (u_load_queue.valid_q),
+  .load_performed_q       (u_load_queue.performed_q),
+  .load_address_valid_q   (u_load_queue.address_valid_q),
+  .load_commit            (u_load_queue.entry_commit),
+  .load_static_q          (u_load_queue.static_q),
+  .load_access_q          (u_load_queue.access_q),
+  .store_valid_q          (u_store_queue.valid_q),
+  .store_allocate_a       (u_store_queue.entry_allocate_a),
+  .store_squash           (u_store_queue.entry_squash),
+  .store_free             (u_store_queue.entry_free)
 );
