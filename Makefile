@@ -14,7 +14,7 @@ BLOCKS := ebr els
 # prints the gap instead of passing over it.
 CHECKS         := lint elab mutants test coverage formal
 CHECKS_ebr     := lint elab mutants test coverage formal
-CHECKS_els     := lint elab mutants test
+CHECKS_els     := lint elab mutants test coverage formal
 
 .PHONY: help check $(CHECKS)
 
@@ -40,7 +40,7 @@ $(CHECKS):
 # Release and long-run targets, outside CI, in every block that has them
 OUTSIDE_CI     := synth pnr gate model regress formal-deep
 OUTSIDE_CI_ebr := synth pnr gate regress formal-deep
-OUTSIDE_CI_els := synth model
+OUTSIDE_CI_els := synth model formal-deep
 
 .PHONY: $(OUTSIDE_CI)
 
