@@ -17,7 +17,6 @@
 
 [tasks]
 environment        cover
-park_addresses_deep cover deep_cover
 inv_reset          unbounded
 inv_pointers       unbounded
 inv_live           unbounded
@@ -39,8 +38,6 @@ checkers_deep      bounded deep on_checkers
 timeout 600
 cover:     mode cover
 cover:     depth 16
-deep_cover: depth 24
-deep_cover: timeout 14400
 unbounded: mode prove
 unbounded: depth 1
 bounded:   mode bmc
@@ -58,7 +55,6 @@ bounded:   abc bmc3
 
 [script]
 environment:    read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_COVER_ENVIRONMENT -f rtl/formal.f checkers/els_store_queue_checker.sv checkers/els_store_pipe_checker.sv checkers/els_load_pipe_checker.sv els_formal_tb.sv --top els_formal_tb
-park_addresses_deep: read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_COVER_PARK_ADDRESSES -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
 inv_reset:      read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=0 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
 inv_pointers:   read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=1 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb
 inv_live:       read_slang -D FORMAL -D ELS_STORE_MISS -D ELS_STORE_INVARIANTS -D ELS_STORE_INVARIANT_SELECT=2 -f rtl/formal.f els_formal_tb.sv --top els_formal_tb

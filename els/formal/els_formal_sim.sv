@@ -158,6 +158,7 @@ module els_formal_sim;
   int unsigned drains;
   int unsigned kills;
   int unsigned replays;
+  int unsigned store_replays;
 
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) begin
@@ -167,6 +168,7 @@ module els_formal_sim;
     drains   = 0;
     kills    = 0;
     replays  = 0;
+    store_replays = 0;
 
     // Reset falls just after time zero, because a two-state start at zero has
     // no falling edge to trigger the asynchronous reset.
@@ -184,9 +186,10 @@ module els_formal_sim;
 
     $display("els_formal_sim: %0d cycles, %0d forwards, %0d drains, %0d kills, %0d replays",
              cycles, forwards, drains, kills, replays);
+    $display("els_formal_sim: %0d store replays", store_replays);
     // A run without these exercised none of the store-side checks
-    if (forwards == 0 || drains == 0 || kills == 0 || replays == 0) begin
-      $error("els_formal_sim: stimulus missed forwards, drains, kills or replays");
+    if (forwards == 0 || drains == 0 || kills == 0 || replays == 0 || store_replays == 0) begin
+      $error("els_formal_sim: stimulus missed forwards, drains, kills, replays or store replays");
     end
     $finish;
   end
@@ -206,6 +209,9 @@ module els_formal_sim;
     end
     if (u_harness.replay.valid) begin
       replays <= replays + 1;
+    end
+    if (u_harness.store_slot_s1.valid) begin
+      store_replays <= store_replays + 1;
     end
   end
 

@@ -1209,6 +1209,7 @@ module els_formal_tb
       cover (parked[PARK_RETRY]);
       cover (parked[PARK_STORE_DRAIN]);
       cover (parked[PARK_STORE_DATA]);
+      cover (parked[PARK_ADDRESSES]);
       cover (drain_accept);
       cover (kill.valid && any_squashed);
       cover (replay.valid);
@@ -1220,9 +1221,6 @@ module els_formal_tb
       cover ((u_dut.u_store_queue.parked_q & store_valid_dut) != '0);
       cover (store_slot_s1.valid);
 `endif
-`endif
-`ifdef ELS_COVER_PARK_ADDRESSES
-      cover (parked[PARK_ADDRESSES]);
 `endif
     end
   end
