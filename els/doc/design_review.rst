@@ -13,7 +13,8 @@ The plan was reviewed before design work by a reviewer who had only the
 requirements and the plan. Rows LR-1 to LR-8 are its findings, all fixed in
 the plan before the RTL was written. Rows AR-1 to AR-8 were found while the
 interfaces and units were written and the first top-level runs were made,
-by reading the plan against concrete cases and by the tests. The table
+by reading the plan against concrete cases and by the tests. Rows AR-9 and
+AR-10 were found by the reset tests and by the wake-bound property. The table
 gives each failing case, its severity, the fix, and the test or run that
 covers it. A test named here is a line of ``dv/tests/regression.list`` on
 both builds unless a build is named.
@@ -173,3 +174,26 @@ both builds unless a build is named.
        accepts the LR read.
      - ``sc_reservation`` (an LR/SC loop against a hart that writes the
        same line) and ``hold_agent``
+   * - AR-9
+     - The memory side answers a fault to a request of an AMO, LR, SC or
+       I/O load. The operation stays irrevocable, the core's flush for the
+       trap cannot squash it, its entries stay, and head performing stays
+       high for good, which blocks interrupts.
+     - high
+     - A fault answer means the memory side performed nothing. The
+       operation writes back the access fault and stays shielded until the
+       cycle of that writeback, and from then on a flush squashes it.
+       Head performing falls after that flush.
+     - ``nonspec_fault`` (a fault on each request kind) and
+       ``nonspec_fault_random``
+   * - AR-10
+     - A load parked on a store's missing data waits on that store entry's
+       data bit. If the store gets its data and drains, and a younger store
+       takes the entry before the load is picked, the bit is clear again
+       and the load waits for the younger store's data, which can depend on
+       the load itself.
+     - high
+     - A load parked on store data is also ready once its store has
+       drained, by the same wrap-safe compare as a load parked for a drain.
+     - ``proof_data_wake`` and the wake-bound property of the load-queue
+       checker (``make formal``)
