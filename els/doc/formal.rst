@@ -12,14 +12,16 @@ Eindhoven-LSU formal proofs
 The proofs run on the formal build (``rtl/formal.f``): W = 2, 8 ROB
 entries, a load queue of 4, a store queue of 3, 2 load pipes, 1 store pipe,
 1 store-data port, 2 miss handles and 8-bit physical addresses. The harness
-``formal/els_formal_tb.sv`` wraps els_top and holds three parts:
+``formal/els_formal_tb.sv`` wraps els_top and holds four parts:
 
 * an environment, which turns free choice inputs into port values that keep
   the rules of the interface specification,
 * a shadow of the core's ROB and of the store queue, written from the
   interface specification,
 * the end-to-end properties, which compare the shadow with the block's
-  ports.
+  ports,
+* the store-side invariants, which tie the shadow to the block's
+  registers.
 
 Reset is low in the first step. The block ignores its inputs for two edges
 after reset rises, so the environment and the checks start in step 3. The
@@ -61,13 +63,19 @@ Kill and flush        any cycle, at an operation that does not retire in that cy
                       at its load in any later cycle
 Load response         every request answered in its cycle with any result, physical
                       address equal to the low 8 bits of the virtual address
-Store translation     every request answered in its cycle with a hit or a fault
+Store translation     every request answered in its cycle with a hit, a miss or a fault
 Wake                  fills only for handles that a miss named and no fill has closed,
-                      refills in any cycle
+                      refills in any cycle, which also wake parked stores
 Line loss             any line in any cycle
 Drain and others      drain ready and non-speculative ready in any cycle, no
                       non-speculative response
 ===================== =================================================================
+
+The store translation miss is chosen only where ``ELS_STORE_MISS`` is
+defined. The tasks of ``formal/els_formal.sby`` and ``make formal-sim``
+define it, and those of ``formal/els_load.sby`` do not. The shadow
+then keeps a parked store's address unknown until the store's replay
+from the queue's slot passes S3.
 
 The environment leaves some operations out. Each cut is a weakness of the
 proofs and is listed with what it leaves unproved.
@@ -78,8 +86,8 @@ Cut                                   Left unproved
 No AMO, LR, SC or I/O access          the atomic entries of the store queue, their skip
                                       at commit, their release and the irrevocable entry
                                       that survives a kill
-No store translation miss             parked stores and the store replay slot, so the
-                                      store pipe never takes a block-issued S1
+No store translation miss in the      parked stores and the store replay slot in the
+load-side proofs                      load-side proofs only
 Register port idle                    forwarding disabled, speculation disabled and other
                                       wait-table clear intervals
 Immediate of zero, 8-bit base         the upper address bits and the address adder carry
@@ -105,6 +113,51 @@ pick is carried from the L2 cycle to the writeback cycle together with the
 store's data and byte mask as they stand in L3, and the load response of
 the L2 cycle is carried per pipe.
 
+The store-side invariants tie the shadow to the block's registers. Each
+``inv_`` task proves one of them in one step of induction from all of them
+held in the cycle before, and from reset in its base case, so together
+they hold in every reachable state. The table lists them.
+
+=============== ==========================================================
+Task            Invariant
+=============== ==========================================================
+inv_reset       The harness's release flops equal the block's reset
+                synchronizer and never read 10, and the shadow ROB and
+                store queue are empty until release.
+inv_pointers    The shadow head equals the queue's head. The shadow tail
+                and the dispatch tail lie within one lap of it, the shadow
+                tail is not past the dispatch tail, and the free-store
+                count does not exceed the entries outside the range from
+                the head to the dispatch tail. The shadow ROB tail is not
+                behind its head.
+inv_live        The live entries run from the head to the tail, and each
+                holds its own position.
+inv_entries     The queue's valid bits equal the live bits, and every live
+                entry holds the shadow's ROB index and committed bit and is
+                not atomic.
+inv_commit      Committed entries lead from the head, and the queue's
+                commit pointer is the head advanced by their count.
+inv_rob         Every operation in the ROB window holds the store position
+                that follows the stores before it, every store's entry
+                holds its ROB index, and the position after the last store
+                is the tail.
+inv_restore     ``block`` is high while a kill's squash or restore is under
+                way, and the dispatch tail, once those restores land, is
+                the shadow tail. A pending restore lies between the shadow
+                tail and the dispatch tail.
+inv_drain       The drain port is valid only with a committed store at the
+                head, and a committed store that waits with drain ready
+                finds the port valid in the next cycle.
+inv_sequencer   No AMO or SC sits in the load queue, in the sequencer's
+                view of the load head, in its operation or in its request,
+                and no store entry is held irrevocable.
+=============== ==========================================================
+
+The bounded tasks assume every invariant in every step. This removes no
+reachable state, because the ``inv_`` tasks prove them, and it shortens
+the search. In one measurement without store translation misses, the
+drain obligation reached step 10 in 11 s with them and in 93 s without.
+
 4. Properties
 =============
 
@@ -112,62 +165,71 @@ The table lists the properties, the assertions that carry each one, the
 task that proves it and its last result under ``make formal``. The
 load-side properties of ``formal/els_load.sby`` take rows of the same form.
 Each checker assertion also runs in every test of ``make test``, and every
-harness assertion and checker assertion runs in ``make formal-sim``.
-Every result is bounded at the depth given. No task has an unbounded
-proof: a PDR run of the store-entry, drain and checker obligations was
-stopped undecided after about five minutes. The times come from one
-``make formal FORMAL_JOBS=3`` run on a shared machine, where the CI tasks
-took 1 min 51 s of wall time together and formal-sim about 5 s.
+harness assertion, checker assertion and store-side invariant runs in
+``make formal-sim``. An unbounded result is a proof by one step of
+induction from the invariants of section 3. The times come from one
+``make formal FORMAL_JOBS=8`` run on a shared machine, which took 3 min
+51 s of wall time with the load-side tasks and formal-sim, except the time
+of ``forward_deep``, which comes from its own run outside CI.
 
-=== ======================================= ============================== ============== ===== ====== ======
-No. Property                                Assertions                     Task           Depth Result Time
-=== ======================================= ============================== ============== ===== ====== ======
-1   A load forwards from the youngest older ``a_search_match``,            checkers       9     pass   21 s
+=== ======================================= ============================== ============== ========= ====== ======
+No. Property                                Assertions                     Task           Depth     Result Time
+=== ======================================= ============================== ============== ========= ====== ======
+1   A load forwards from the youngest older ``a_search_match``,            checkers       13        pass   123 s
     store that overlaps it, or parks        ``a_search_youngest``,
                                             ``a_forward_from_pick``,
                                             ``a_cache_without_pick``,
                                             ``a_pick_forwards_or_parks``
-1   The same, end to end: a writeback       harness ``forward_property``   forward_deep   9     pass   391 s
+1   The same, end to end: a writeback       harness ``forward_property``   forward_deep   9         pass   362 s
     carries the picked store's bytes, or
     the cache word of its L2 cycle when
     there is no pick
-2   No store-queue entry is lost or         ``a_allocate_free_entry``,     checkers       9     pass   21 s
+2   No store-queue entry is lost or         ``a_allocate_free_entry``,     checkers       13        pass   123 s
     allocated twice                         ``a_entry_kept``,
                                             ``a_entries_unbroken``,
                                             ``a_squash_uncommitted``
-2   The same, end to end: the queue's live  ``store_entries_kept``,        store_entries  10    pass   88 s
+2   The same, end to end: the queue's live  ``store_entries_kept``,        store_entries  unbounded pass   55 s
     entries, tail and free count match the  ``store_allocate_free``,
     shadow                                  ``store_tail_kept``,
                                             ``store_credit_kept``
-3   Stores drain exactly once each, in      ``a_drain_head``,              checkers       9     pass   21 s
+3   Stores drain exactly once each, in      ``a_drain_head``,              checkers       13        pass   123 s
     program order, none before its commit   ``a_drain_step``,
     and no killed one                       ``a_head_still``,
                                             ``a_drain_payload``
-3   The same, end to end, and a committed   ``drain_ordered``,             drain          11    pass   92 s
-    store at the head leaves by the second  ``drain_progress``
-    cycle of drain ready
-=== ======================================= ============================== ============== ===== ====== ======
+3   The same, end to end: each store sent   ``drain_ordered``              drain          12        pass   120 s
+    is the committed head of the shadow,
+    with its address, bytes and data
+3   A committed store at the head leaves    ``drain_progress``             drain_progress unbounded pass   15 s
+    by the second cycle of drain ready
+=== ======================================= ============================== ============== ========= ====== ======
 
-The ``environment`` task (depth 16, 95 s) reaches a forward, a park on a
+The nine ``inv_`` tasks pass in 495 s of task time together, the longest
+(``inv_rob``) in 228 s. The end-to-end drain order stays bounded. Its
+induction would also need invariants of the store pipe stages, the store
+data and the completions, and a writeback that names only loads, which
+takes invariants of the load queue and load pipes that the harness does
+not state.
+
+The ``environment`` task (depth 16, 169 s) reaches a forward, a park on a
 fill, a refill, a retry, a store that cannot forward and store data, a
-drain, a kill, a replay, both queues full, and both queues handing out an
-index of their second lap, first at step 14. A park on unknown store
-addresses needs a trained load-wait table and was not reached. The CI
-depths stop short of that wraparound. The ``_deep`` tasks repeat the
-bounded tasks at depth 16, which holds it, and run with
-``make formal-deep``. The end-to-end forward check is a ``_deep`` task
-even at depth 9, the first depth at which a load can write back forwarded
-data, because it takes longer than CI allows. Its time was measured as a
-CI task of ``make formal`` with ``FORMAL_JOBS=3`` before it moved. The
-table gives the last result of each.
+drain, a kill, a replay, a parked store (step 7), a store replay (step 9),
+a load parked on unknown store addresses after a violation replay trained
+the load-wait table (step 12), both queues full, and both queues handing
+out an index of their second lap. The store queue wraps first at step 14,
+at head and tail alike, so a bounded proof must reach depth 15 to hold it.
+The CI depths of ``drain`` and ``checkers`` stop short of the wraparound,
+and each step past them costs about seven times the one before. The
+``_deep`` tasks repeat them at depth 15 and run with ``make formal-deep``.
+The table gives the last result of each, from runs of the same task
+command with two or three tasks at a time on a shared machine.
 
 =================== ===== ======================================================
 Task                Depth Last result (``make formal-deep``)
 =================== ===== ======================================================
-forward_deep        9     pass in 391 s
-store_entries_deep  16    not run to the end
-drain_deep          16    not run to the end
-checkers_deep       16    not run to the end
+forward_deep        9     pass in 362 s
+drain_deep          15    not run to the end: steps 0 to 13 passed in 1733 s,
+                          and the run was stopped in step 14
+checkers_deep       15    pass in 1284 s, which holds the wraparound
 =================== ===== ======================================================
 
 5. Running
@@ -184,4 +246,5 @@ timed-out task makes the target fail.
 ``formal-sim`` runs the harness in the simulator under random choices
 (``formal/els_formal_sim.sv``) for 20,000 cycles on each of four seeds,
 with every bound checker of ``dv/checkers`` and the harness assertions as
-concurrent SVA. A run that saw no forward, drain, kill or replay fails.
+concurrent SVA. A run that saw no forward, drain, kill, replay or store
+replay fails.
