@@ -203,6 +203,43 @@ No. Property                                Assertions                     Task 
     by the second cycle of drain ready
 === ======================================= ============================== ============== ========= ====== ======
 
+The load-side properties are carried by the load-queue, order, dispatch
+and top checkers and proved by ``formal/els_load.sby`` on the same harness,
+which it reads without store translation misses. The table lists them with
+the results of one run of its tasks, three at a time, on a shared machine.
+
+=== ======================================= ================ ========= ================= ======
+No. Property                                Task             Depth     Result            Time
+=== ======================================= ================ ========= ================= ======
+2   Load-queue bookkeeping: entries kept,   lq_prove         unbounded pass              20 s
+    squash exact, head step, commit at
+    head, restore
+2   No load-queue entry allocated twice,    lq_entries       10        pass              25 s
+    live entries contiguous, occupancy
+2   Dispatch gives each load and store one  dispatch         10        pass              35 s
+    entry, and store occupancy
+4   A load left unbound by a line loss, or  commit           12        pass              84 s
+    replayed, never commits, and its
+    replay leaves by the third cycle
+4   Witnesses: a performed load left        commit_witness   12        reached at steps  26 s
+    unbound with an ordering predecessor,                              8, 10 and 11
+    its replay, and its commit held back
+5   A woken load enters L1 within           wake             18        pass              31 s
+    ``LOAD_QUEUE_ENTRIES + 3`` cycles
+5   Invariants of the replay scheduler      wake_invariants  10        pass              19 s
+5   Witness of the longest wait the         wake_witness     16        reached at step   25 s
+    harness can make                                                   14
+2   The load queue wraps and refills        wrap             cover     reached at step 9 17 s
+=== ======================================= ================ ========= ================= ======
+
+The harness makes no sequencer result, so its longest wait is one cycle
+shorter than the stated bound. The load queue wraps at step 9, inside the
+depths of ``lq_entries``, ``dispatch``, ``commit`` and ``wake``. Three
+load-side tasks run outside CI. ``lq_entries_deep`` (pdr) was undecided at
+600 s, ``commit_deep`` (depth 14) passed steps 0 to 12 and was stopped in
+step 13 after about 35 min, and ``wake_deep`` (pdr with the scheduler
+invariants) was stopped undecided after about 37 min.
+
 The nine ``inv_`` tasks pass in 495 s of task time together, the longest
 (``inv_rob``) in 228 s. The end-to-end drain order stays bounded. Its
 induction would also need invariants of the store pipe stages, the store
