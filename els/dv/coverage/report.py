@@ -32,19 +32,48 @@ def run(command, log_path):
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def check_exclusions(path):
+def check_exclusions(path, rtl_dir):
+    """Each directive needs a reason in the comment block above it, and an
+    exclusion by line also a comment "source: TEXT" that the first excluded
+    line must still hold, so that an edit that moves the line fails here."""
     if not Path(path).is_file():
         return [f"no exclusions file {path}"]
     problems = []
-    previous = ""
+    comments = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
+        if text.startswith("//"):
+            comments.append(text[2:].strip())
+            continue
         if text.startswith(("coverage_off", "coverage_block_off")):
-            reason = previous[2:].strip() if previous.startswith("//") else ""
+            source = [comment[len("source:"):].strip() for comment in comments
+                      if comment.startswith("source:")]
+            reason = " ".join(comment for comment in comments
+                              if not comment.startswith("source:"))
             if len(reason.split()) < 3:
                 problems.append(f"{path}:{number}: exclusion without a reason above it")
-        previous = text
+            lines = re.match(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)', text)
+            if lines:
+                problems += check_source_line(path, number, lines[1], int(lines[2]), source,
+                                              rtl_dir)
+        comments = []
     return problems
+
+
+def check_source_line(path, number, pattern, line, source, rtl_dir):
+    where = f"{path}:{number}"
+    if len(source) != 1 or not source[0]:
+        return [f"{where}: exclusion by line without one \"source:\" comment"]
+    files = [name for name in sorted(Path(rtl_dir).rglob("*.sv"))
+             if fnmatch.fnmatch(str(name), pattern)]
+    if len(files) != 1:
+        return [f"{where}: {pattern} names {len(files)} design files"]
+    text = files[0].read_text().splitlines()
+    found = text[line - 1].strip() if line <= len(text) else ""
+    if found != source[0]:
+        return [f"{where}: {files[0].name} line {line} holds {found!r}, "
+                f"not {source[0]!r}"]
+    return []
 
 
 def read_known_misses(path):
@@ -78,22 +107,6 @@ def excluded_patterns(paths):
     return [pattern for path in paths
             for pattern in re.findall(r'^\s*coverage_off\s+-file\s+"([^"]+)"\s*$',
                                       Path(path).read_text(), re.MULTILINE)]
-
-
-def show_excluded_lines(paths, rtl_dir):
-    """Prints each excluded design line, so that a line moved by an edit shows."""
-    for path in paths:
-        for pattern, first, last in re.findall(
-                r'^\s*coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*$',
-                Path(path).read_text(), re.MULTILINE):
-            sources = [source for source in sorted(Path(rtl_dir).rglob("*.sv"))
-                       if fnmatch.fnmatch(str(source), pattern)]
-            if len(sources) != 1:
-                raise Failure(f"{path}: {pattern} names {len(sources)} design files")
-            text = sources[0].read_text().splitlines()
-            for number in range(int(first), int(last or first) + 1):
-                shown = text[number - 1].strip() if number <= len(text) else "(past the end)"
-                print(f"excluded {sources[0].name}:{number}: {shown}")
 
 
 def design_files(file_list, rtl_dir):
@@ -250,7 +263,6 @@ def check_build(build, file_list, runs, options, problems, misses):
 
     exclusion_files = [options.exclusions] + \
         ([options.build_exclusions[build]] if build in options.build_exclusions else [])
-    show_excluded_lines(exclusion_files, options.rtl_dir)
     patterns = excluded_patterns(exclusion_files)
     for source in sorted(design_files(file_list, options.rtl_dir) - set(files)):
         if not any(fnmatch.fnmatch(source, pattern) for pattern in patterns):
@@ -311,7 +323,8 @@ def check_points(points, builds, options, problems):
     for hierarchy, name in names:
         plan = hierarchy.split(".")[-1] == options.plan_instance or \
             f".{options.plan_instance}." in f".{hierarchy}."
-        label = hierarchy.split(".", 1)[-1].replace("__DOT__", ".")
+        label = hierarchy.split(".", 1)[-1].replace("__DOT__", ".").replace(
+            "__BRA__", "[").replace("__KET__", "]")
         if not label.endswith(name):
             label = f"{label}.{name}"
         cells = []
@@ -371,7 +384,7 @@ def main():
     options.build_exclusions = dict(item.split("=", 1) for item in options.build_exclusions)
     problems = []
     for path in [options.exclusions] + list(options.build_exclusions.values()):
-        problems += check_exclusions(path)
+        problems += check_exclusions(path, options.rtl_dir)
     options.known_misses, miss_problems = read_known_misses(options.known_misses)
     problems += miss_problems
     misses = []
