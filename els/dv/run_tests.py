@@ -266,14 +266,16 @@ def main():
             text += f" {reason}" if verdict == "build" else f" {reason}, log {log_path}"
         print(text, flush=True)
 
-    # Build each simulator and build once, then warm it with its first line
+    # Build each simulator and build once, then warm it with its first line.
+    # A simulator with a compile step needs no warming, so all its lines start
+    # together once it is built.
     groups = {}
     for simulator, line in jobs:
         groups.setdefault((simulator, line.build, options.top_of(line)), []).append(line)
 
     def first_phase(simulator, build, top):
         problem = simulator.prepare(build, top)
-        if problem:
+        if problem or simulator.compile_command:
             return (simulator, build, top), problem, None
         first = groups[(simulator, build, top)][0]
         return (simulator, build, top), None, simulator.run_line(first)
@@ -288,6 +290,9 @@ def main():
             if problem:
                 for line in group:
                     record(simulator, line, "build", problem, "-", 0)
+                continue
+            if outcome is None:
+                remaining += [(simulator, line) for line in group]
                 continue
             record(simulator, group[0], *outcome)
             remaining += [(simulator, line) for line in group[1:]]
