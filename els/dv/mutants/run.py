@@ -15,7 +15,7 @@ import sys
 import time
 from pathlib import Path
 
-TREE = ["Makefile", "rtl", "dv", "sw", "model"]
+TREE = ["Makefile", "rtl", "dv", "sw", "model", "formal"]
 MAX_WAIVED = 2
 REQUIRED_ROWS = 30
 WAIVER = re.compile(r"^#\s*Waived row (\d+):\s*\S")
