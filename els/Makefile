@@ -17,7 +17,7 @@ JOBS             ?= $(shell nproc)
 TEST_TIMEOUT     ?= 900
 TEST_PLUSARGS    ?=
 TEST_RESULTS     ?=
-VERILATOR_LINES  ?= first
+VERILATOR_LINES  ?= none
 VERILATOR_GROUPS ?= 16
 PYTHON           ?= python3
 CC               := gcc
@@ -84,7 +84,7 @@ help:
 	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
 	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make test     regression on the simulator, a subset on Verilator"
+	@echo "make test     regression on the simulator"
 	@echo "make model    the two ordering models, outside CI"
 	@echo "make mutants  mutant rows, each against its own test"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
@@ -115,8 +115,9 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
 
-# The Verilator lines use the coverage build, so that make coverage finds
-# every build done and compiles nothing again.
+# make coverage runs the first line of each build and test on Verilator, so
+# make test leaves Verilator out by default to keep CI within its time.
+# VERILATOR_LINES=first adds those lines here, on the coverage build.
 test: regs-check programs
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
