@@ -14,7 +14,7 @@ localparam int unsigned     PROBES_MAX    = 40;
 function automatic bit reset_case(string name);
   case (name)
     "reset_nonspec", "reset_first_cycle", "reset_all_harts", "reset_drain", "wait_clear",
-    "nonspec_fault", "nonspec_fault_random": return 1'b1;
+    "nonspec_fault", "nonspec_fault_random", "reset_second_edge": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -62,7 +62,9 @@ int unsigned     same_first_cycles;
 longint unsigned quiet_until;
 bit              old_guard;
 bit              stale_response_due;
+bit              stale_second_edge;
 int unsigned     stale_responses;
+int unsigned     stale_second_edge_responses;
 
 function automatic bit old_address(longint unsigned address);
   return (address >= private_address(OLD_LINE, 0) &&
@@ -119,13 +121,12 @@ function automatic void check_reset_sample(int unsigned hart, bit low_at_edge);
     end
 
     // Inputs after the rise, which the block must ignore: a dispatch group
-    // at both edges, and at the first edge an answer of a memory side that
-    // was not told of the reset and a register write. The bound checkers of
-    // the sequencer and the register block take the second edge as out of
-    // reset, so those two inputs are kept off it.
+    // at both edges, and an answer of a memory side that was not told of
+    // the reset and a register write at the first edge, or at both edges
+    // when stale_second_edge is set.
     if (hart == 0 && stale_response_due && !low_at_edge) begin
       dispatch_group_t group = '0;
-      if (edges_after_rise[0] == 0) begin
+      if (edges_after_rise[0] == 0 || stale_second_edge) begin
         nonspec_response[0].valid   = 1'b1;
         nonspec_response[0].data    = 64'hDEAD_BEEF_0BAD_F00D;
         nonspec_response[0].success = 1'b1;
@@ -135,6 +136,7 @@ function automatic void check_reset_sample(int unsigned hart, bit low_at_edge);
         csr_request[0].address      = '0;
         csr_request[0].write_data   = 64'h0503;
         stale_responses++;
+        if (edges_after_rise[0] == 1) stale_second_edge_responses++;
       end
       for (int slot = 0; slot < WIDTH; slot++) begin
         group.slot[slot].valid       = 1'b1;
@@ -352,7 +354,7 @@ task automatic reset_nonspec_round(int unsigned kind, int unsigned delay, int un
   repeat (delay) @(posedge clk_i);
   op = instance_of(position);
   finished_before = op != null && op.written_back;
-  stale_response_due = round[0];
+  stale_response_due = round[0] || stale_second_edge;
   old_guard = 1'b1;
   reset_hart0(1 + round % 3);
   after_reset(what);
@@ -405,6 +407,26 @@ task automatic test_reset_nonspec();
   $display("MEASURE reset with a non-speculative access: %0d rounds, %0d in-reset samples, %0d stale answers",
            round, reset_samples, stale_responses);
   require(stale_responses > 0, "no stale answer was presented in reset");
+endtask
+
+// A stale answer and a register write at both edges after the rise, the
+// second of which the synchronized reset still covers. Each kind of access
+// is reset at three distances from its request.
+task automatic test_reset_second_edge();
+  int unsigned round = 0;
+  stale_second_edge = 1'b1;
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int delay = 0; delay < 9; delay += 4) begin
+      bit finished_before;
+      reset_nonspec_round(kind, delay, round++, finished_before);
+    end
+  end
+  stale_second_edge = 1'b0;
+  $display("MEASURE reset at the second edge: %0d rounds, %0d stale answers, %0d at the second edge",
+           round, stale_responses, stale_second_edge_responses);
+  require(stale_second_edge_responses >= round,
+          $sformatf("only %0d stale answers at the second edge in %0d rounds",
+                    stale_second_edge_responses, round));
 endtask
 
 // ============================================================================
@@ -984,6 +1006,7 @@ task automatic run_reset_case(string name);
     "wait_clear":           fork test_wait_clear(); join
     "nonspec_fault":        fork test_nonspec_fault(); join
     "nonspec_fault_random": fork test_nonspec_fault_random(); join
+    "reset_second_edge":    fork test_reset_second_edge(); join
     default: els_fail($sformatf("no reset case %s", name));
   endcase
 endtask
