@@ -1,0 +1,45 @@
+# ==========================================================================
+# ref.mk : reference models, DPI object and their self-checks
+# ==========================================================================
+
+# --------------------------------------------------------------------------
+# Settings
+# --------------------------------------------------------------------------
+BUILD_DIR          ?= build
+REF_BUILD_DIR      ?= $(BUILD_DIR)/ref
+REF_DIR            ?= dv/ref
+REF_CC             ?= gcc
+REF_CFLAGS         := -std=c99 -O2 -Wall -Wextra -I$(REF_DIR)
+
+# svdpi.h comes with the simulator that links the object
+SVDPI_INCLUDE      ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+
+REF_ISS_SOURCES    := $(REF_DIR)/efe_iss.c
+REF_HEADERS        := $(wildcard $(REF_DIR)/*.h)
+REF_DPI_SOURCES    := $(REF_ISS_SOURCES)
+REF_DPI_OBJECT     := $(REF_BUILD_DIR)/efe_ref_dpi.o
+ISS_CHECK          := $(REF_BUILD_DIR)/iss_check
+
+# --------------------------------------------------------------------------
+# Targets
+# --------------------------------------------------------------------------
+.PHONY: ref-dpi iss-check
+
+ref-dpi: $(REF_DPI_OBJECT)
+
+$(REF_BUILD_DIR)/%.o: $(REF_DIR)/%.c $(REF_HEADERS)
+	mkdir -p $(@D)
+	$(REF_CC) $(REF_CFLAGS) -fPIC -I$(SVDPI_INCLUDE) -c $< -o $@
+
+# One relocatable object holds every DPI function of the models
+$(REF_DPI_OBJECT): $(REF_DPI_SOURCES:$(REF_DIR)/%.c=$(REF_BUILD_DIR)/%.o)
+	ld -r -o $@ $^
+
+$(ISS_CHECK): $(REF_DIR)/iss_check.c $(REF_ISS_SOURCES) $(REF_HEADERS)
+	mkdir -p $(@D)
+	$(REF_CC) $(REF_CFLAGS) -o $@ $(REF_DIR)/iss_check.c $(REF_ISS_SOURCES) -lm
+
+# Every program's committed trace and register writes on the model must equal
+# the reference simulator's
+iss-check: $(ISS_CHECK) $(PROGRAM_IMAGES) $(PROGRAM_TRACES)
+	$(ISS_CHECK) $(PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%)
