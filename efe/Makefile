@@ -1,0 +1,88 @@
+# ==============================================================================
+# Makefile : lint, elaboration and regression targets
+# ==============================================================================
+
+.DEFAULT_GOAL := help
+SHELL         := /bin/bash
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+BUILD_DIR        ?= build
+BUILDS           ?= large small
+TOP              ?= efe_top
+TB_TOP           ?= efe_tb
+REGRESSION       ?= dv/tests/regression.list
+JOBS             ?= $(shell nproc)
+TEST_TIMEOUT     ?= 900
+PYTHON           ?= python3
+CC               := gcc
+TOOLS_DIR        := $(abspath ../tools)
+
+# ------------------------------------------------------------------------------
+# Sources
+# ------------------------------------------------------------------------------
+RTL_SOURCES_large  := -f rtl/large.f -f dv/macros.f
+RTL_SOURCES_small  := -f rtl/small.f
+RTL_SOURCES_formal := -f rtl/formal.f
+
+MACRO_MODELS_large = $(shell sed -e 's://.*::' dv/macros.f)
+MACRO_CELLS_large  = $(basename $(notdir $(MACRO_MODELS_large)))
+
+CHECKERS  := $(sort $(wildcard dv/checkers/*.sv))
+TESTBENCH := -f dv/tb.f
+
+ISS_SOURCES :=
+ISS_OBJECT  :=
+ISS_DEFINES :=
+
+include $(TOOLS_DIR)/flow.mk
+-include dv/ref/ref.mk
+-include dv/programs/programs.mk
+-include dv/tests/tests.mk
+
+# ------------------------------------------------------------------------------
+# Lint waivers
+# ------------------------------------------------------------------------------
+VERILATOR_WAIVERS := rtl/lint/efe_waivers.vlt
+FORMAT_FLAGS      := rtl/lint/verible_format.flags
+FORMAT_SOURCES    := $(sort $(wildcard rtl/*/*.sv rtl/config/*/*.sv dv/checkers/*.sv))
+SLANG_FLAGS       := -Wextra -Wpedantic -Werror
+# Width casts that do nothing in one build are needed in another
+SLANG_FLAGS       += -Wno-useless-cast
+
+# ------------------------------------------------------------------------------
+# Targets
+# ------------------------------------------------------------------------------
+.PHONY: help lint lint-format format elab
+
+help:
+	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
+	@echo "make format   format every RTL file and bound checker in place"
+	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make test     regression on the simulator"
+	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
+
+lint: lint-format $(addprefix lint-,$(BUILDS) formal)
+
+# Every RTL file and bound checker must be left unchanged by the formatter
+lint-format:
+	@status=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "lint: $$file is not formatted (make format)"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_SOURCES)
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(RTL_SOURCES_$*)
+	slang --top $(TOP) $(SLANG_FLAGS) $(RTL_SOURCES_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(SYNTH_LINT) --top $(TOP) \
+	  $(call synth_lint_macros,$(MACRO_MODELS_$*),$(MACRO_CELLS_$*)) -f rtl/$*.f
