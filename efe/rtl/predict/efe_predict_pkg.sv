@@ -72,6 +72,7 @@ package efe_predict_pkg;
     logic                            taken_slot;
     vpc_t                            target;
     vpc_t                            next;
+    logic                            ras_underflow;
     predict_state_t                  state;
     predict_meta_t                   meta;
   } block_prediction_t;
