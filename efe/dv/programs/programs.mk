@@ -22,7 +22,8 @@ PYTHON              ?= python3
 # --log-commits gives the per-instruction commit log. Its memory covers the
 # text and data regions of link.ld, and it calls dtc at start-up.
 SPIKE_ISA           := rv64imafdc_zicsr_zifencei
-SPIKE_MEMORY        := 0x10000:0x20000
+PROGRAMS_MEMORY     := 10000 20000
+SPIKE_MEMORY        := 0x$(word 1,$(PROGRAMS_MEMORY)):0x$(word 2,$(PROGRAMS_MEMORY))
 SPIKE_LIMIT         := 5000000
 
 # Loop distribution is off, or copy loops become calls to memcpy
@@ -61,14 +62,15 @@ $(PROGRAMS_BUILD_DIR)/%.elf: $(PROGRAMS_SOURCE_DIR)/%.S $(PROGRAMS_COMMON) | $(P
 	    $(PROGRAMS_SOURCE_DIR)/crt0.S $<
 
 # Loadable image: a Verilog hex file of the loaded sections, headed by the
-# entry and the exit mailbox
+# entry, the exit mailbox and the memory range of the reference run
 $(PROGRAMS_BUILD_DIR)/%.hex: $(PROGRAMS_BUILD_DIR)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@.body
 	entry=$$($(RISCV_PREFIX)nm $< | awk '$$3 == "_start" { print $$1 }'); \
 	tohost=$$($(RISCV_PREFIX)nm $< | awk '$$3 == "tohost" { print $$1 }'); \
 	if [ -z "$$entry" ] || [ -z "$$tohost" ]; then \
 	  echo "programs: $* has no _start or tohost"; exit 1; fi; \
-	{ echo "// entry $$entry"; echo "// tohost $$tohost"; cat $@.body; } > $@.tmp
+	{ echo "// entry $$entry"; echo "// tohost $$tohost"; \
+	  echo "// region $(PROGRAMS_MEMORY)"; cat $@.body; } > $@.tmp
 	rm -f $@.body
 	mv $@.tmp $@
 

@@ -127,6 +127,9 @@ typedef struct {
   uint64_t      *faulting;
   size_t         faulting_count;
   size_t         faulting_capacity;
+  uint64_t       region_base[8];
+  uint64_t       region_size[8];
+  int            region_count;
 } memory_t;
 
 /* -------------------------------------------------------------------------- */
@@ -298,12 +301,17 @@ static mapping_t *mapping_find(uint64_t virtual_page, int create) {
   return &memory.mappings[slot];
 }
 
+/* With regions declared, an address outside all of them faults */
 static int physical_faults(uint64_t address) {
-  uint64_t page = address / PAGE_BYTES;
+  uint64_t page   = address / PAGE_BYTES;
+  int      inside = memory.region_count == 0;
   for (size_t i = 0; i < memory.faulting_count; i++) {
     if (memory.faulting[i] == page) return 1;
   }
-  return 0;
+  for (int i = 0; i < memory.region_count; i++) {
+    if (address - memory.region_base[i] < memory.region_size[i]) inside = 1;
+  }
+  return !inside;
 }
 
 static int canonical(uint64_t address) {
@@ -1684,7 +1692,8 @@ static int fetch(uint32_t *bits, int *length) {
 /* ========================================================================== */
 /* The image is a Verilog hex file (an @ line gives a byte address, then hex
  * bytes follow). Lines "// entry ADDRESS" and "// tohost ADDRESS" name the
- * start PC and the exit mailbox. */
+ * start PC and the exit mailbox, and "// region BASE SIZE" a range of
+ * physical memory (all hex). */
 static int load_image(const char *path) {
   FILE    *file = fopen(path, "r");
   char     line[4096];
@@ -1696,10 +1705,12 @@ static int load_image(const char *path) {
     if (line[0] == '/' && line[1] == '/') {
       unsigned long long value;
       if (sscanf(line, "// entry %llx", &value) == 1) entry_pc = value;
+      unsigned long long size;
       if (sscanf(line, "// tohost %llx", &value) == 1) {
         tohost_address = value;
         tohost_valid   = 1;
       }
+      if (sscanf(line, "// region %llx %llx", &value, &size) == 2) efe_iss_add_region(value, size);
       continue;
     }
     while (*cursor) {
@@ -1769,6 +1780,16 @@ int efe_iss_read_byte(long long address) {
 
 long long efe_iss_read_doubleword(long long address) {
   return (long long)physical_read((uint64_t)address, 8);
+}
+
+/* Declares physical memory; once one region exists, any access outside every
+ * region is an access fault */
+int efe_iss_add_region(long long base, long long size) {
+  if (memory.region_count == 8) return -1;
+  memory.region_base[memory.region_count] = (uint64_t)base;
+  memory.region_size[memory.region_count] = (uint64_t)size;
+  memory.region_count++;
+  return 0;
 }
 
 void efe_iss_map_page(long long virtual_address, long long physical_address, int permissions) {

@@ -25,6 +25,7 @@ long long efe_iss_read_doubleword(long long address);
 /* -------------------------------------------------------------------------- */
 /* Translation                                                                */
 /* -------------------------------------------------------------------------- */
+int       efe_iss_add_region(long long base, long long size);
 void      efe_iss_map_page(long long virtual_address, long long physical_address, int permissions);
 void      efe_iss_unmap_page(long long virtual_address);
 void      efe_iss_set_access_fault(long long physical_address, int fault);

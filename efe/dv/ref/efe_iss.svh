@@ -21,6 +21,7 @@ import "DPI-C" function longint efe_iss_read_doubleword(input longint address);
 // ----------------------------------------------------------------------------
 // Translation
 // ----------------------------------------------------------------------------
+import "DPI-C" function int efe_iss_add_region(input longint base, input longint size);
 import "DPI-C" function void efe_iss_map_page(input longint virtual_address,
                                               input longint physical_address,
                                               input int permissions);
