@@ -11,7 +11,7 @@ module els_csr
 
   // Register port
   input  csr_request_t  csr_els_request_i,
-  output logic          csr_ready_q,
+  input  logic          csr_ready_q,
   output csr_response_t csr_response_q,
 
   // Configuration
@@ -77,19 +77,6 @@ module els_csr
     for (int counter = 0; counter < COUNTERS; counter++) begin
       counter_select[counter] = csr_els_request_i.address
                                 == COUNTER_BASE_ADDRESS + csr_address_t'(counter * REGISTER_BYTES);
-    end
-  end
-
-  // ==========================================================================
-  // Ready
-  // ==========================================================================
-  // High from reset on. The top holds the port low while the synchronized
-  // reset is asserted.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      csr_ready_q <= 1'b1;
-    end else begin
-      csr_ready_q <= 1'b1;
     end
   end
 

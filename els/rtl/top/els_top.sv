@@ -69,15 +69,24 @@ module els_top
   localparam int unsigned LAST_LOAD_PIPE = LOAD_PIPES - 1;
   localparam int unsigned LAST_STORE_PIPE = STORE_PIPES - 1;
 
+  // Outputs that are high in every cycle out of reset, one flop each: the
+  // load pipes and store pipes that take no slot, then the register port
+  localparam int unsigned OPEN_PORTS = LAST_LOAD_PIPE + LAST_STORE_PIPE + 1;
+  localparam int unsigned CSR_OPEN_PORT = OPEN_PORTS - 1;
+
   // ==========================================================================
   // Reset
   // ==========================================================================
-  logic rst_sync_n;
+  logic                  rst_sync_n;
+  logic [OPEN_PORTS-1:0] reset_port_open_q;
 
-  els_reset_sync u_reset_sync (
+  els_reset_sync #(
+    .COPIES(OPEN_PORTS)
+  ) u_reset_sync (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .rst_sync_no(rst_sync_n)
+    .rst_sync_no(rst_sync_n),
+    .rst_copy_no(reset_port_open_q)
   );
 
   // ==========================================================================
@@ -146,7 +155,6 @@ module els_top
   logic                                           atomic_csr_amo_q;
   logic                                           atomic_csr_sc_failure_q;
 
-  logic                                           csr_ready_q;
   csr_response_t                                  csr_response_q;
   config_t                                        csr_config_q;
   statistics_t                                    unit_csr_statistics;
@@ -375,7 +383,7 @@ module els_top
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
     .csr_els_request_i  (csr_els_request_i),
-    .csr_ready_q        (csr_ready_q),
+    .csr_ready_q        (reset_port_open_q[CSR_OPEN_PORT]),
     .csr_response_q     (csr_response_q),
     .csr_config_q       (csr_config_q),
     .unit_csr_statistics(unit_csr_statistics)
@@ -395,12 +403,13 @@ module els_top
     els_core_dispatch_status_o.block = dispatch_status_q.block | ~rst_sync_n;
   end
 
-  // Pipes other than the last are never taken by the block
+  // Pipes other than the last are never taken by the block, so their issue
+  // allowed comes straight from a copy of the synchronizer's last stage.
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_load_allowed
     if (pipe == LAST_LOAD_PIPE) begin : g_last
       assign els_core_load_issue_allowed_o[pipe] = load_queue_issue_allowed_q & rst_sync_n;
     end else begin : g_other
-      assign els_core_load_issue_allowed_o[pipe] = rst_sync_n;
+      assign els_core_load_issue_allowed_o[pipe] = reset_port_open_q[pipe];
     end
   end
 
@@ -408,7 +417,7 @@ module els_top
     if (pipe == LAST_STORE_PIPE) begin : g_last
       assign els_core_store_issue_allowed_o[pipe] = store_queue_issue_allowed_q & rst_sync_n;
     end else begin : g_other
-      assign els_core_store_issue_allowed_o[pipe] = rst_sync_n;
+      assign els_core_store_issue_allowed_o[pipe] = reset_port_open_q[LAST_LOAD_PIPE+pipe];
     end
   end
 
@@ -424,7 +433,7 @@ module els_top
   assign els_memory_nonspec_request_o     = atomic_nonspec_request_q;
   assign els_memory_reservation_hold_o    = atomic_reservation_hold_q;
 
-  assign els_csr_ready_o                  = csr_ready_q & rst_sync_n;
+  assign els_csr_ready_o                  = reset_port_open_q[CSR_OPEN_PORT];
   assign els_csr_response_o               = csr_response_q;
 
 endmodule : els_top
