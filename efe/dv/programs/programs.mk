@@ -36,6 +36,15 @@ PROGRAMS_COMMON     := $(PROGRAMS_SOURCE_DIR)/crt0.S $(PROGRAMS_SOURCE_DIR)/link
 PROGRAMS            := $(sort $(basename $(notdir \
                          $(wildcard $(PROGRAMS_SOURCE_DIR)/*.c) \
                          $(filter-out %/crt0.S,$(wildcard $(PROGRAMS_SOURCE_DIR)/*.S)))))
+
+# Random streams, generated into the build folder. Each one's image comes from
+# the generator itself, and its assembly is built only for the reference run.
+RANDOM_SEEDS        ?= 1 2 3 4 5 6 7 8
+RANDOM_GENERATOR    := $(REF_BUILD_DIR)/efe_random_program
+RANDOM_PROGRAMS     := $(RANDOM_SEEDS:%=random_%)
+RANDOM_IMAGES       := $(RANDOM_PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%.hex)
+
+PROGRAMS            += $(RANDOM_PROGRAMS)
 PROGRAM_IMAGES      := $(PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%.hex)
 PROGRAM_TRACES      := $(PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%.trace)
 
@@ -60,6 +69,19 @@ $(PROGRAMS_BUILD_DIR)/%.elf: $(PROGRAMS_SOURCE_DIR)/%.c $(PROGRAMS_COMMON) | $(P
 $(PROGRAMS_BUILD_DIR)/%.elf: $(PROGRAMS_SOURCE_DIR)/%.S $(PROGRAMS_COMMON) | $(PROGRAMS_BUILD_DIR)
 	$(RISCV_PREFIX)gcc $(PROGRAMS_CFLAGS) $(PROGRAMS_LDFLAGS) -o $@ \
 	    $(PROGRAMS_SOURCE_DIR)/crt0.S $<
+
+$(RANDOM_GENERATOR): dv/ref/efe_random_program.c dv/ref/efe_isa.h
+	mkdir -p $(@D)
+	$(CC) -std=c99 -O2 -Wall -Wextra -Idv/ref -o $@ $<
+
+$(PROGRAMS_BUILD_DIR)/random_%.S: $(RANDOM_GENERATOR) | $(PROGRAMS_BUILD_DIR)
+	$(RANDOM_GENERATOR) --seed $* --assembly $@
+
+$(RANDOM_IMAGES): $(PROGRAMS_BUILD_DIR)/random_%.hex: $(RANDOM_GENERATOR) | $(PROGRAMS_BUILD_DIR)
+	$(RANDOM_GENERATOR) --seed $* --hex $@
+
+$(PROGRAMS_BUILD_DIR)/random_%.elf: $(PROGRAMS_BUILD_DIR)/random_%.S $(PROGRAMS_SOURCE_DIR)/link.ld
+	$(RISCV_PREFIX)gcc $(PROGRAMS_CFLAGS) $(PROGRAMS_LDFLAGS) -o $@ $<
 
 # Loadable image: a Verilog hex file of the loaded sections, headed by the
 # entry, the exit mailbox and the memory range of the reference run
@@ -91,4 +113,5 @@ $(PROGRAMS_BUILD_DIR)/%.trace: $(PROGRAMS_BUILD_DIR)/%.commits $(PROGRAMS_BUILD_
 	mv $@.tmp $@
 
 .PRECIOUS: $(PROGRAMS_BUILD_DIR)/%.elf $(PROGRAMS_BUILD_DIR)/%.commits \
-           $(PROGRAMS_BUILD_DIR)/%.hex
+           $(PROGRAMS_BUILD_DIR)/%.hex \
+           $(foreach suffix,S elf commits,$(RANDOM_PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%.$(suffix)))

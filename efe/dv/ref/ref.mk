@@ -41,5 +41,5 @@ $(ISS_CHECK): $(REF_DIR)/iss_check.c $(REF_ISS_SOURCES) $(REF_HEADERS)
 
 # Every program's committed trace and register writes on the model must equal
 # the reference simulator's
-iss-check: $(ISS_CHECK) $(PROGRAM_IMAGES) $(PROGRAM_TRACES)
+iss-check: $(ISS_CHECK) programs
 	$(ISS_CHECK) $(PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%)
