@@ -37,6 +37,7 @@ ISS_OBJECT  :=
 ISS_DEFINES :=
 
 include $(TOOLS_DIR)/flow.mk
+include sw/regs.mk
 -include dv/ref/ref.mk
 -include dv/programs/programs.mk
 -include dv/tests/tests.mk

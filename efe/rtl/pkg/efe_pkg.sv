@@ -352,7 +352,7 @@ package efe_pkg;
   // Per-cycle statistics events, counted by the register block
   typedef struct packed {
     logic                    block_predicted;
-    logic                    override;
+    logic                    prediction_override;
     logic                    frontend_redirect;
     logic                    core_redirect;
     logic                    flush;
