@@ -5,17 +5,17 @@
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-# The block's Makefile names its build, constraints, macros, the modules that
-# stay cells of their own, and the packages and reset testbench of the gate
+# The block's Makefile names its build, constraints, macros, the units that
+# stay modules of their own, and the packages and reset testbench of the gate
 # runs.
 PNR_BUILD         ?= large
 PNR_CONFIG        ?= syn/config.mk
 PNR_SDC           ?= syn/$(TOP).sdc
 PNR_CORES         ?= 3
 PNR_DIR           ?= $(abspath $(BUILD_DIR))/pnr
-PNR_EQUIV_BUDGET  ?= 3600
+PNR_EQUIV_BUDGET  ?= 1800
 PNR_MACROS        ?=
-PNR_KEEP_MODULES  ?=
+PNR_UNITS         ?=
 PNR_CLOCKS        ?= clk_i
 PNR_RESET         ?= rst_ni
 
@@ -63,17 +63,27 @@ GATESYN_CELLS    := --threads $(PNR_CORES) --goal speed --same-polarity \
                     $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))
 GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS)
 
-# Two settings of laypnr itself. The virtual clock of the ports follows the
+# Settings of laypnr itself. The virtual clock of the ports follows the
 # arrival of the real clock at the registers (align_clocks.tcl), so that port
 # budgets count from the neighbours' clock pins. The block's pre-CTS hook
 # sources it from PRE_CTS_TOOL_TCL, and it is the hook ahead of routing and
 # of the final report. The environment variable PNR_ALIGN_VIRTUAL_CLOCKS=1
 # did not do this in the flow. The clock tree is built with a limit on skew,
 # without which a tree of 55,000 sinks came out 6 to 14 levels deep, with
-# 313 ps of skew and hold misses at most registers.
+# 313 ps of skew and hold misses at most registers. With units, the design
+# is linked with its hierarchy and keep_units.tcl keeps every module port
+# from the floorplan on: the block's floorplan hook sources it from
+# PRE_FLOORPLAN_TOOL_TCL, and it is the hook of each placement step.
 PNR_CTS_MAX_SKEW ?= 60
 PNR_ALIGN_HOOK   := $(TOOLS_DIR)/align_clocks.tcl
+PNR_UNITS_HOOK   := $(TOOLS_DIR)/keep_units.tcl
+PNR_UNITS_FLOW   := OPENROAD_HIERARCHICAL=1 PRE_FLOORPLAN_TOOL_TCL=$(PNR_UNITS_HOOK) \
+                    PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(PNR_UNITS_HOOK) \
+                    PRE_GLOBAL_PLACE_TCL=$(PNR_UNITS_HOOK) PRE_RESIZE_TCL=$(PNR_UNITS_HOOK) \
+                    PRE_REPAIR_TIMING_POST_PLACE_TCL=$(PNR_UNITS_HOOK) \
+                    PRE_DETAIL_PLACE_TCL=$(PNR_UNITS_HOOK)
 PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PRE_CTS_TOOL_TCL=$(PNR_ALIGN_HOOK) \
+                    $(if $(PNR_UNITS),$(PNR_UNITS_FLOW)) \
                     $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                     WORK_HOME=$(PNR_DIR)/flow \
@@ -82,8 +92,7 @@ PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PRE_CTS_TOOL_TCL=$(P
                     NUM_CORES=$(PNR_CORES) \
                     CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CTS_MAX_SKEW)' \
                     PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
-                    PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK) \
-                    $(if $(PNR_KEEP_MODULES),OPENROAD_HIERARCHICAL=1)
+                    PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK)
 
 PNR_RESULTS      := $(PNR_DIR)/flow/results/asap7/$(TOP)/base
 PNR_REPORTS      := $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
@@ -101,28 +110,19 @@ GATE_SIM         := poppy sim -nospecify --threads 1 --build-threads $(PNR_CORES
 
 pnr: pnr-check pnr-equiv gate
 
-# Netlist of the build, with the stages that guide the proof. Modules kept as
-# cells are black boxes of the top's run, so that the stages hold them as the
-# reference does, and each is built alone and added to the netlist. The flow
-# then keeps the hierarchy, and the routed netlist still holds them.
+# Netlist of the build, with the stages that guide the proof. Each unit stays
+# a module with the ports of its text and is built in place, with the times
+# of the whole design.
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/synth
 	mkdir -p $(PNR_DIR)/synth
 	set -o pipefail; \
-	gatesyn $(GATESYN_FLAGS) $(addprefix --blackbox ,$(PNR_KEEP_MODULES)) \
+	gatesyn $(GATESYN_FLAGS) $(addprefix --keep ,$(PNR_UNITS)) $(if $(PNR_UNITS),--in-place) \
 	  --sdc $(PNR_SDC) --stages $(PNR_DIR)/synth/stages \
-	  --stat $(PNR_DIR)/synth/cells.rpt -o $(PNR_DIR)/synth/$(TOP)_top.v \
+	  --stat $(PNR_DIR)/synth/cells.rpt -o $(PNR_DIR)/synth/$(TOP).v \
 	  -f rtl/$(PNR_BUILD).f 2>&1 | tee $(PNR_DIR)/synth/synth.log
-	set -o pipefail; \
-	for module in $(PNR_KEEP_MODULES); do \
-	  gatesyn --top $$module $(GATESYN_CELLS) --stat $(PNR_DIR)/synth/cells_$$module.rpt \
-	    -o $(PNR_DIR)/synth/$$module.v -f rtl/$(PNR_BUILD).f 2>&1 | \
-	    tee $(PNR_DIR)/synth/synth_$$module.log || exit 1; \
-	done
-	@test -s $(PNR_DIR)/synth/$(TOP)_top.v || { echo "pnr: no netlist"; exit 1; }
-	cat $(PNR_DIR)/synth/$(TOP)_top.v $(addprefix $(PNR_DIR)/synth/,$(addsuffix .v,$(PNR_KEEP_MODULES))) \
-	  > $(PNR_DIR)/synth/$(TOP).v
+	@test -s $(PNR_DIR)/synth/$(TOP).v || { echo "pnr: no netlist"; exit 1; }
 
 # Both corners from the one configuration; every stage is redone
 pnr-layout: pnr-synth
@@ -135,73 +135,23 @@ pnr-check: pnr-layout
 	$(PYTHON) syn/check_layout.py --corner WC --corner BC \
 	  $(PNR_REPORTS)/6_signoff.rpt $(PNR_REPORTS)/5_route_drc.rpt
 
-# The checker refuses inputs in its working folder and paths through links,
-# so each job runs in the real path of its folder with its inputs one level
-# below. Modules kept as cells are black boxes of the top's job, compared at
-# their pins like the macros, and each is proved alone in a job of its own
-# against its own text. Every job keeps the control rule on.
-define equiv_job
-{ echo "input_paths:"; \
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
-  echo "verilog_design1_top: '$(1)'"; \
-  echo "verilog_design2_top: '$(1)'"; \
-  echo "liberty_files:"; \
-  for lib in $(notdir $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)); do echo "  - 'in/$$lib'"; done; \
-  echo "mode: replace"; \
-  echo "golden_x: free"; \
-  echo "coarse_cells: true"; \
-  echo "clock: [$(subst $(space),$(comma) ,$(foreach clock,$(PNR_CLOCKS),'$(clock)'))]"; \
-  $(if $(2),echo "hints: ['in/stages']";) \
-  echo "budget_wall_s: $(3)"; \
-  echo "threads: $(PNR_CORES)"; \
-  echo "report_json: 'equiv.json'"; \
-}
-endef
-
-# Prints the netlist without the named modules, or with those alone
-netlist_without = awk -v names="$(1)" 'BEGIN { split(names, list, " "); \
-  for (i in list) drop[list[i]] = 1 } /^module / { name = $$2; sub(/\(.*/, "", name); \
-  skip = (name in drop) } !skip { print } /^endmodule/ { skip = 0 }'
-netlist_with    = awk -v names="$(1)" 'BEGIN { split(names, list, " "); \
-  for (i in list) keep[list[i]] = 1 } /^module / { name = $$2; sub(/\(.*/, "", name); \
-  print_on = (name in keep) } print_on { print } /^endmodule/ { print_on = 0 }'
+# equiv_units.py proves the top with every unit a box, compared at its pins
+# like the macros, and then each unit alone against its own text, with the
+# control rule on in every job. PNR_EQUIV_NETLIST picks another netlist, such
+# as the synthesized one.
+PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_EQUIV_DIR     ?= $(PNR_DIR)/equiv
+PNR_EQUIV         := $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(TOP) \
+                     --file-list rtl/$(PNR_BUILD).f --dir $(PNR_EQUIV_DIR) \
+                     --threads $(PNR_CORES) --budget $(PNR_EQUIV_BUDGET) \
+                     $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+                     $(addprefix --unit ,$(PNR_UNITS)) $(addprefix --clock ,$(PNR_CLOCKS))
 
 pnr-equiv: pnr-layout
-	rm -rf $(PNR_DIR)/equiv
-	mkdir -p $(PNR_DIR)/equiv/$(TOP)/in $(addsuffix /in,$(addprefix $(PNR_DIR)/equiv/,$(PNR_KEEP_MODULES)))
-	$(call netlist_without,$(PNR_KEEP_MODULES)) $(PNR_RESULTS)/6_final.v \
-	  > $(PNR_DIR)/equiv/$(TOP)/in/netlist.v
-	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/$(TOP)/in/stages
-	gatesyn ref --top $(TOP) --ignore-assertions \
-	  $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
-	  $(addprefix --blackbox ,$(PNR_KEEP_MODULES)) \
-	  --findings $(PNR_DIR)/equiv/$(TOP)/in/ref.findings \
-	  -o $(PNR_DIR)/equiv/$(TOP)/in/ref.v -f rtl/$(PNR_BUILD).f
-	$(call equiv_job,$(TOP),stages,$(PNR_EQUIV_BUDGET)) > $(PNR_DIR)/equiv/$(TOP)/job.yaml
-	for module in $(PNR_KEEP_MODULES); do \
-	  $(call netlist_with,$$module) $(PNR_RESULTS)/6_final.v \
-	    > $(PNR_DIR)/equiv/$$module/in/netlist.v; \
-	  grep -q "^module $$module\b" $(PNR_DIR)/equiv/$$module/in/netlist.v || \
-	    { echo "pnr-equiv: the routed netlist has no module $$module"; exit 1; }; \
-	  gatesyn ref --top $$module --ignore-assertions \
-	    $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
-	    --findings $(PNR_DIR)/equiv/$$module/in/ref.findings \
-	    -o $(PNR_DIR)/equiv/$$module/in/ref.v -f rtl/$(PNR_BUILD).f || exit 1; \
-	  $(call equiv_job,$$module,,600) > $(PNR_DIR)/equiv/$$module/job.yaml; \
-	done
-	for job in $(PNR_KEEP_MODULES) $(TOP); do \
-	  cp $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS) $(PNR_DIR)/equiv/$$job/in/; \
-	done
-	status=0; \
-	for job in $(PNR_KEEP_MODULES) $(TOP); do \
-	  ( cd $$(realpath $(PNR_DIR)/equiv/$$job) && \
-	    eqcheck --config job.yaml > equiv.log 2>&1 ); result=$$?; \
-	  grep -h 'Verdict' $(PNR_DIR)/equiv/$$job/equiv.log; \
-	  echo "pnr-equiv: $$job exit $$result"; \
-	  test $$result -eq 0 || status=1; \
-	done; \
-	exit $$status
+	rm -rf $(PNR_EQUIV_DIR)
+	mkdir -p $(PNR_EQUIV_DIR)
+	set -o pipefail; \
+	$(PNR_EQUIV) --netlist $(PNR_EQUIV_NETLIST) 2>&1 | tee $(PNR_EQUIV_DIR)/equiv.log
 
 # ------------------------------------------------------------------------------
 # Gate level
