@@ -51,5 +51,6 @@ export HOLD_SLACK_MARGIN = 10
 # ------------------------------------------------------------------------------
 # Hooks
 # ------------------------------------------------------------------------------
+export PRE_FLOORPLAN_TCL     = $(LAYOUT_DIR)floorplan.tcl
 export PRE_CTS_TCL           = $(LAYOUT_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
