@@ -135,7 +135,7 @@ test: regs-check programs
 mutants: programs
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
 	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants \
-	  --tools-dir $(TOOLS_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --tools-dir $(TOOLS_DIR) --simulator $(SIM_NAME) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 # ------------------------------------------------------------------------------
 # Synthesis
@@ -153,3 +153,14 @@ SYNTH_UNIT_PATHS_els_top := els_dispatch    u_dispatch.    els_load_queue  u_loa
                             els_atomic      u_atomic.      els_csr         u_csr.
 
 include $(TOOLS_DIR)/synth.mk
+
+# ------------------------------------------------------------------------------
+# Layout and gate-level settings
+# ------------------------------------------------------------------------------
+PNR_BUILD         := large
+PNR_UNITS         := els_reset_sync els_dispatch els_load_queue els_store_queue \
+                     els_load_pipe els_store_pipe els_order els_atomic els_csr
+GATE_PACKAGES      = rtl/config/$(GATE_BUILD)/els_config_pkg.sv rtl/pkg/els_pkg.sv
+GATE_RESET_TB     := dv/gate/els_gate_reset_tb.sv
+
+include $(TOOLS_DIR)/pnr.mk
