@@ -177,7 +177,7 @@ def run_line(tree, folder, line, options):
     # The simulator compiles in the run step, so a failure counts only when the
     # test had started and the testbench or an assertion reported it
     build_name, test, seed = line.split()[:3]
-    log_path = build / "poppy" / build_name / "logs" / f"{test}_{seed}.log"
+    log_path = build / options.simulator / build_name / "logs" / f"{test}_{seed}.log"
     output = log_path.read_text(errors="replace") if log_path.exists() else ""
     started = output.find(f"TEST {test} seed")
     if started < 0:
@@ -260,6 +260,8 @@ def main():
     parser.add_argument("--regression", default="dv/tests/regression.list")
     parser.add_argument("--build-dir", default="build/mutants")
     parser.add_argument("--tools-dir", default=str(Path("../tools").resolve()))
+    parser.add_argument("--simulator", required=True,
+                        help="name of the simulator of make test, which names its build folder")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--proof-timeout", type=int, default=1800)
