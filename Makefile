@@ -40,7 +40,7 @@ $(CHECKS):
 # Release and long-run targets, outside CI, in every block that has them
 OUTSIDE_CI     := synth pnr gate model regress formal-deep
 OUTSIDE_CI_ebr := synth pnr gate regress formal-deep
-OUTSIDE_CI_els := synth model formal-deep
+OUTSIDE_CI_els := synth pnr gate model formal-deep
 
 .PHONY: $(OUTSIDE_CI)
 

@@ -90,6 +90,9 @@ help:
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
 	@echo "make formal   queue proofs in CI time, then the harness in the simulator"
 	@echo "make formal-deep  proof tasks that run past the CI limit, outside CI"
+	@echo "make synth    synthesis and timing of the large build"
+	@echo "make pnr      layout at both corners, equivalence and gate-level runs"
+	@echo "make gate     gate-level test and reset run of the large build"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS) formal)
@@ -162,5 +165,10 @@ PNR_UNITS         := els_reset_sync els_dispatch els_load_queue els_store_queue 
                      els_load_pipe els_store_pipe els_order els_atomic els_csr
 GATE_PACKAGES      = rtl/config/$(GATE_BUILD)/els_config_pkg.sv rtl/pkg/els_pkg.sv
 GATE_RESET_TB     := dv/gate/els_gate_reset_tb.sv
+
+# Two harts with other writers, AMOs, LR and SC, register traffic and kills
+GATE_TEST         ?= random
+GATE_SEED         ?= 101
+GATE_CYCLES       ?= 100000
 
 include $(TOOLS_DIR)/pnr.mk
