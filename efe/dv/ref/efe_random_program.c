@@ -27,6 +27,11 @@
  * Loads and stores use gp, s0 and sp, which point into a data area of
  * random bytes and are never written after the prologue.
  *
+ * An SC may fail without cause (the reference simulator drops reservations
+ * every few thousand instructions), so each LR and SC pair works on a word
+ * of its own through tp, the SC writes back the value just loaded, and its
+ * result goes to x0. Success and failure then leave the same state.
+ *
  * The image is a Verilog hex file with "// entry", "// tohost" and
  * "// region" lines. The same stream can be written as assembly (.half and
  * .dword lines) that links at the same addresses with the test programs'
@@ -42,16 +47,17 @@
 /* -------------------------------------------------------------------------- */
 /* Layout                                                                     */
 /* -------------------------------------------------------------------------- */
-#define DATA_OFFSET      0x80u
-#define DATA_BYTES       0x1000u
-#define GP_OFFSET        0x800u
-#define S0_OFFSET        0x100u
-#define SP_OFFSET        0x400u
-#define MAX_HALVES       0x40000
-#define MAX_LABELS       0x10000
-#define MAX_FIXUPS       0x10000
-#define LEVEL1_FUNCTIONS 6
-#define LEVEL2_FUNCTIONS 4
+#define DATA_OFFSET        0x80u
+#define DATA_BYTES         0x1000u
+#define GP_OFFSET          0x800u
+#define S0_OFFSET          0x100u
+#define SP_OFFSET          0x400u
+#define RESERVATION_OFFSET 0x10u
+#define MAX_HALVES         0x40000
+#define MAX_LABELS         0x10000
+#define MAX_FIXUPS         0x10000
+#define LEVEL1_FUNCTIONS   6
+#define LEVEL2_FUNCTIONS   4
 
 /* -------------------------------------------------------------------------- */
 /* Registers                                                                  */
@@ -59,6 +65,7 @@
 #define REG_RA  1
 #define REG_SP  2
 #define REG_GP  3
+#define REG_TP  4
 #define REG_T0  5
 #define REG_T1  6
 #define REG_T2  7
@@ -500,8 +507,8 @@ static void random_full(void) {
     }
     case 17: {
       unsigned funct3 = chance(50) ? 3 : 2;
-      emit32(r_type(OPCODE_AMO, rd, funct3, REG_GP, 0, (0x02 << 2) | pick(4)));
-      emit32(r_type(OPCODE_AMO, pool_register(), funct3, REG_GP, rs2, (0x03 << 2) | pick(4)));
+      emit32(r_type(OPCODE_AMO, rd, funct3, REG_TP, 0, (0x02 << 2) | pick(4)));
+      emit32(r_type(OPCODE_AMO, 0, funct3, REG_TP, rd, (0x03 << 2) | pick(4)));
       break;
     }
     case 18:
@@ -691,6 +698,7 @@ static void generate(void) {
   load_constant(REG_GP, data_address + GP_OFFSET);
   load_constant(REG_S0, data_address + S0_OFFSET);
   load_constant(REG_SP, data_address + SP_OFFSET);
+  load_constant(REG_TP, data_base + RESERVATION_OFFSET);
   for (unsigned i = 0; i < POOL_SIZE; i++) {
     emit32(i_type(OPCODE_LOAD, pool[i], 3, REG_GP, (int)(i * 8) - 2048));
   }

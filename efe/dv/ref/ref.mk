@@ -5,25 +5,27 @@
 # --------------------------------------------------------------------------
 # Settings
 # --------------------------------------------------------------------------
-BUILD_DIR          ?= build
-REF_BUILD_DIR      ?= $(BUILD_DIR)/ref
-REF_DIR            ?= dv/ref
-REF_CC             ?= gcc
-REF_CFLAGS         := -std=c99 -O2 -Wall -Wextra -I$(REF_DIR)
+BUILD_DIR           ?= build
+REF_BUILD_DIR       ?= $(BUILD_DIR)/ref
+REF_DIR             ?= dv/ref
+REF_CC              ?= gcc
+REF_CFLAGS          := -std=c99 -O2 -Wall -Wextra -I$(REF_DIR)
 
 # svdpi.h comes with the simulator that links the object
-SVDPI_INCLUDE      ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+SVDPI_INCLUDE       ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
-REF_ISS_SOURCES    := $(REF_DIR)/efe_iss.c
-REF_HEADERS        := $(wildcard $(REF_DIR)/*.h)
-REF_DPI_SOURCES    := $(REF_ISS_SOURCES)
-REF_DPI_OBJECT     := $(REF_BUILD_DIR)/efe_ref_dpi.o
-ISS_CHECK          := $(REF_BUILD_DIR)/iss_check
+REF_ISS_SOURCES     := $(REF_DIR)/efe_iss.c
+REF_DECODER_SOURCES := $(REF_DIR)/efe_ref_decoder.c
+REF_HEADERS         := $(wildcard $(REF_DIR)/*.h)
+REF_DPI_SOURCES     := $(REF_ISS_SOURCES) $(REF_DECODER_SOURCES)
+REF_DPI_OBJECT      := $(REF_BUILD_DIR)/efe_ref_dpi.o
+ISS_CHECK           := $(REF_BUILD_DIR)/iss_check
+DECODER_CHECK       := $(REF_BUILD_DIR)/decoder_check
 
 # --------------------------------------------------------------------------
 # Targets
 # --------------------------------------------------------------------------
-.PHONY: ref-dpi iss-check
+.PHONY: ref-dpi iss-check decoder-check ref-check
 
 ref-dpi: $(REF_DPI_OBJECT)
 
@@ -38,6 +40,18 @@ $(REF_DPI_OBJECT): $(REF_DPI_SOURCES:$(REF_DIR)/%.c=$(REF_BUILD_DIR)/%.o)
 $(ISS_CHECK): $(REF_DIR)/iss_check.c $(REF_ISS_SOURCES) $(REF_HEADERS)
 	mkdir -p $(@D)
 	$(REF_CC) $(REF_CFLAGS) -o $@ $(REF_DIR)/iss_check.c $(REF_ISS_SOURCES) -lm
+
+# The decoder check links without a simulator, so svBitVecVal is defined there
+$(DECODER_CHECK): $(REF_DIR)/decoder_check.c $(REF_DPI_SOURCES) $(REF_HEADERS)
+	mkdir -p $(@D)
+	$(REF_CC) $(REF_CFLAGS) -DEFE_REF_NO_SVDPI -o $@ $(REF_DIR)/decoder_check.c $(REF_DPI_SOURCES) -lm
+
+# Every 16-bit encoding and 100,000 random 32-bit ones must get the same
+# legality and registers from the decoder and the model
+decoder-check: $(DECODER_CHECK)
+	$(DECODER_CHECK)
+
+ref-check: iss-check decoder-check
 
 # Every program's committed trace and register writes on the model must equal
 # the reference simulator's
