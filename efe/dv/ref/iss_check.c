@@ -6,6 +6,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "efe_isa.h"
 #include "efe_iss.h"
 
 #define STEP_LIMIT    10000000
@@ -46,6 +47,7 @@ static int check_program(const char *image, const char *trace_path, const char *
   FILE *registers = fopen(registers_path, "r");
   char  line[1024];
   long  committed = 0, traps = 0, errors = 0;
+  long  kinds[7] = {0}, compressed = 0, straddles32 = 0, straddles16 = 0;
   int   exited = 0;
 
   if (!trace || !registers) {
@@ -72,6 +74,10 @@ static int check_program(const char *image, const char *trace_path, const char *
       continue;
     }
     committed++;
+    kinds[kind % 7]++;
+    compressed += length == 2;
+    straddles32 += length == 4 && (pc & 31) == 30;
+    straddles16 += length == 4 && (pc & 15) == 14;
 
     if (!fgets(line, sizeof(line), trace) ||
         sscanf(line, "%llx %x", &reference_pc, &reference_bits) != 2) {
@@ -117,6 +123,10 @@ static int check_program(const char *image, const char *trace_path, const char *
   }
   printf("PASS %s: %ld instructions committed, %ld traps, trace and registers equal\n", image,
          committed, traps);
+  printf("     %ld compressed, 32-bit across 32-byte windows %ld and 16-byte windows %ld; "
+         "conditional %ld, jump %ld, call %ld, return %ld, indirect %ld, indirect call %ld\n",
+         compressed, straddles32, straddles16, kinds[KIND_CONDITIONAL], kinds[KIND_JUMP],
+         kinds[KIND_CALL], kinds[KIND_RETURN], kinds[KIND_INDIRECT], kinds[KIND_INDIRECT_CALL]);
   return 1;
 }
 

@@ -107,13 +107,13 @@ mix:
     pad     3                           # to offset 14
     .option push
     .option norvc
-1:  auipc   t0, %pcrel_hi(mix_tail)
-    addi    t0, t0, %pcrel_lo(1b)
+1:  auipc   t1, %pcrel_hi(mix_tail)
+    addi    t1, t1, %pcrel_lo(1b)
     .option pop
     pad     4                           # to offset 30
     .option push
     .option norvc
-    jr      t0
+    jr      t1
     .option pop
 
     pad     14                          # to offset 30
