@@ -84,7 +84,8 @@ $(PROGRAMS_BUILD_DIR)/random_%.elf: $(PROGRAMS_BUILD_DIR)/random_%.S $(PROGRAMS_
 	$(RISCV_PREFIX)gcc $(PROGRAMS_CFLAGS) $(PROGRAMS_LDFLAGS) -o $@ $<
 
 # Loadable image: a Verilog hex file of the loaded sections, headed by the
-# entry, the exit mailbox and the memory range of the reference run
+# entry, the exit mailbox, the memory range of the reference run and the
+# pages that an assembly source names in its "# map" lines
 $(PROGRAMS_BUILD_DIR)/%.hex: $(PROGRAMS_BUILD_DIR)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@.body
 	entry=$$($(RISCV_PREFIX)nm $< | awk '$$3 == "_start" { print $$1 }'); \
@@ -92,7 +93,9 @@ $(PROGRAMS_BUILD_DIR)/%.hex: $(PROGRAMS_BUILD_DIR)/%.elf
 	if [ -z "$$entry" ] || [ -z "$$tohost" ]; then \
 	  echo "programs: $* has no _start or tohost"; exit 1; fi; \
 	{ echo "// entry $$entry"; echo "// tohost $$tohost"; \
-	  echo "// region $(PROGRAMS_MEMORY)"; cat $@.body; } > $@.tmp
+	  echo "// region $(PROGRAMS_MEMORY)"; \
+	  $(if $(wildcard $(PROGRAMS_SOURCE_DIR)/$*.S),sed -n 's|^# map |// map |p' $(PROGRAMS_SOURCE_DIR)/$*.S;) \
+	  cat $@.body; } > $@.tmp
 	rm -f $@.body
 	mv $@.tmp $@
 

@@ -1692,8 +1692,8 @@ static int fetch(uint32_t *bits, int *length) {
 /* ========================================================================== */
 /* The image is a Verilog hex file (an @ line gives a byte address, then hex
  * bytes follow). Lines "// entry ADDRESS" and "// tohost ADDRESS" name the
- * start PC and the exit mailbox, and "// region BASE SIZE" a range of
- * physical memory (all hex). */
+ * start PC and the exit mailbox, "// region BASE SIZE" a range of physical
+ * memory and "// map VIRTUAL PHYSICAL PERMISSIONS" a page (all hex). */
 static int load_image(const char *path) {
   FILE    *file = fopen(path, "r");
   char     line[4096];
@@ -1710,7 +1710,12 @@ static int load_image(const char *path) {
         tohost_address = value;
         tohost_valid   = 1;
       }
+      unsigned long long physical;
+      unsigned           permissions;
       if (sscanf(line, "// region %llx %llx", &value, &size) == 2) efe_iss_add_region(value, size);
+      if (sscanf(line, "// map %llx %llx %x", &value, &physical, &permissions) == 3) {
+        efe_iss_map_page((long long)value, (long long)physical, (int)permissions);
+      }
       continue;
     }
     while (*cursor) {
