@@ -1,6 +1,7 @@
 rtl/config/small/efe_config_pkg.sv
 rtl/pkg/efe_pkg.sv
 rtl/predict/efe_predict_pkg.sv
+rtl/fetch/efe_fetch_pkg.sv
 rtl/common/efe_reset_sync.sv
 rtl/common/efe_ram_1r1w.sv
 rtl/common/efe_ram_1rw.sv
@@ -10,7 +11,10 @@ rtl/target/efe_target.sv
 rtl/predict/efe_predict.sv
 rtl/train/efe_train.sv
 rtl/ftq/efe_ftq.sv
+rtl/fetch/efe_fetch_align.sv
 rtl/fetch/efe_fetch.sv
+rtl/decode/efe_rvc_expand.sv
+rtl/decode/efe_decode_slot.sv
 rtl/decode/efe_decode.sv
 rtl/uop_cache/efe_uop_cache.sv
 rtl/uop_queue/efe_uop_queue.sv
