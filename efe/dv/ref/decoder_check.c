@@ -207,11 +207,32 @@ static uint32_t random_encoding(void) {
 }
 
 /* -------------------------------------------------------------------------- */
+/* Field dump                                                                 */
+/* -------------------------------------------------------------------------- */
+/* One line per legal encoding, for the disassembler comparison: bits, unit,
+ * op, word, size, unsigned_op, double_op, rounding, ordering, branch kind */
+static void dump(FILE *file, uint32_t bits) {
+  efe_ref_uop_t uop;
+  if (efe_ref_decode_fields((int)bits, 0, WINDOW_BYTES, &uop)) return;
+  fprintf(file, "%08x %u %u %u %u %u %u %u %u %u\n", bits, uop.unit, uop.op, uop.word, uop.size,
+          uop.unsigned_op, uop.double_op, uop.rounding, uop.ordering, uop.branch_kind);
+}
+
+/* -------------------------------------------------------------------------- */
 /* Main                                                                       */
 /* -------------------------------------------------------------------------- */
-int main(void) {
+int main(int argc, char **argv) {
   long compressed_legal = 0, compressed_total = 0, full_legal = 0, full_total = 0;
   long failed_checks = 0;
+  FILE *dump_file = NULL;
+
+  if (argc == 3 && strcmp(argv[1], "--dump") == 0) {
+    dump_file = fopen(argv[2], "w");
+    if (!dump_file) {
+      printf("FAIL cannot write %s\n", argv[2]);
+      return 1;
+    }
+  }
 
   check_directed();
   check_packing();
@@ -224,6 +245,7 @@ int main(void) {
     if ((bits & 3) == 3) continue;
     compressed_total++;
     compare(bits);
+    if (dump_file) dump(dump_file, bits);
     compressed_legal += !efe_ref_decode_fields((int)bits, 0, WINDOW_BYTES, &uop);
   }
   failed_checks += errors != 0;
@@ -236,12 +258,14 @@ int main(void) {
     uint32_t      bits = random_encoding();
     full_total++;
     compare(bits);
+    if (dump_file) dump(dump_file, bits);
     full_legal += !efe_ref_decode_fields((int)bits, 0, WINDOW_BYTES, &uop);
   }
   failed_checks += errors != 0;
   printf("%s random 32-bit encodings: %ld, %ld legal, %ld disagreements\n",
          errors ? "FAIL" : "PASS", full_total, full_legal, errors);
 
+  if (dump_file) fclose(dump_file);
   printf("%ld passed, %ld failed\n", 3 - failed_checks, failed_checks);
   return failed_checks != 0;
 }

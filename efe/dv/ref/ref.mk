@@ -9,6 +9,8 @@ BUILD_DIR           ?= build
 REF_BUILD_DIR       ?= $(BUILD_DIR)/ref
 REF_DIR             ?= dv/ref
 REF_CC              ?= gcc
+RISCV_PREFIX        ?= riscv64-unknown-elf-
+PYTHON              ?= python3
 REF_CFLAGS          := -std=c99 -O2 -Wall -Wextra -I$(REF_DIR)
 
 # svdpi.h comes with the simulator that links the object
@@ -47,9 +49,12 @@ $(DECODER_CHECK): $(REF_DIR)/decoder_check.c $(REF_DPI_SOURCES) $(REF_HEADERS)
 	$(REF_CC) $(REF_CFLAGS) -DEFE_REF_NO_SVDPI -o $@ $(REF_DIR)/decoder_check.c $(REF_DPI_SOURCES) -lm
 
 # Every 16-bit encoding and 100,000 random 32-bit ones must get the same
-# legality and registers from the decoder and the model
+# legality and registers from the decoder and the model, and each legal one
+# the unit, op and modifiers that the disassembler's name for it implies
 decoder-check: $(DECODER_CHECK)
-	$(DECODER_CHECK)
+	$(DECODER_CHECK) --dump $(REF_BUILD_DIR)/decoder_fields.txt
+	$(PYTHON) $(REF_DIR)/decoder_names.py --objdump $(RISCV_PREFIX)objdump \
+	    $(REF_BUILD_DIR)/decoder_fields.txt
 
 ref-check: iss-check decoder-check
 
