@@ -1,0 +1,145 @@
+// ============================================================================
+// efe_program.svh : program images, reference traces and built loops
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Image and trace files
+// ----------------------------------------------------------------------------
+function automatic bit efe_load_image(string path);
+  efe_iss_clear_memory();
+  if (efe_iss_load_image(path) != 0) begin
+    efe_fail($sformatf("image %s cannot be read", path));
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic bit efe_load_trace(string path, ref efe_trace_line trace[$]);
+  int            file;
+  int            count;
+  longint        pc;
+  int            bits;
+  efe_trace_line line;
+  string         text;
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    efe_fail($sformatf("reference trace %s cannot be read", path));
+    return 1'b0;
+  end
+  trace.delete();
+  while (!$feof(file)) begin
+    text = "";
+    void'($fgets(text, file));
+    if (text.len() < 2) continue;
+    count = $sscanf(text, "%h %h", pc, bits);
+    if (count != 2) begin
+      efe_fail($sformatf("reference trace %s: line not parsed: %s", path, text));
+      break;
+    end
+    line      = new();
+    line.pc   = pc_t'(pc);
+    line.bits = bits;
+    trace.push_back(line);
+  end
+  $fclose(file);
+  return trace.size() != 0;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Loops built in the model's memory
+// ----------------------------------------------------------------------------
+class efe_assembler;
+  pc_t at;
+
+  function void half(logic [15:0] bits);
+    efe_iss_write_byte(longint'(at), int'(bits[7:0]));
+    efe_iss_write_byte(longint'(at) + 1, int'(bits[15:8]));
+    at += 2;
+  endfunction
+
+  function void word(logic [31:0] bits);
+    half(bits[15:0]);
+    half(bits[31:16]);
+  endfunction
+
+  function void addi(logic [4:0] rd, logic [4:0] rs1, int immediate);
+    word({12'(immediate), rs1, 3'b000, rd, 7'h13});
+  endfunction
+
+  function void lui(logic [4:0] rd, int upper);
+    word({20'(upper), rd, 7'h37});
+  endfunction
+
+  function void c_nop();
+    half(16'h0001);
+  endfunction
+
+  function void bne(logic [4:0] rs1, logic [4:0] rs2, pc_t target);
+    logic [12:0] offset;
+    offset = 13'(target - at);
+    word({offset[12], offset[10:5], rs2, rs1, 3'b001, offset[4:1], offset[11], 7'h63});
+  endfunction
+
+  function void jal(logic [4:0] rd, pc_t target);
+    logic [20:0] offset;
+    offset = 21'(target - at);
+    word({offset[20], offset[10:1], offset[11], offset[19:12], rd, 7'h6F});
+  endfunction
+
+  // Half-word no-ops up to an address that is never executed
+  function void pad_to(pc_t address);
+    while (at < address) c_nop();
+  endfunction
+endclass
+
+// Register numbers
+localparam logic [4:0] REG_S1  = 5'd9;
+localparam logic [4:0] REG_A0  = 5'd10;
+localparam logic [4:0] REG_A1  = 5'd11;
+localparam logic [4:0] REG_A2  = 5'd12;
+
+// Entry that loads the trip count and jumps to the loop
+function automatic pc_t efe_build_prologue(efe_assembler assembler, pc_t at, pc_t loop,
+                                           int trip_upper);
+  assembler.at = at;
+  assembler.lui(REG_S1, trip_upper);
+  assembler.jal(5'd0, loop);
+  return at;
+endfunction
+
+// One block: two additions and the back branch
+function automatic void efe_build_short_loop(efe_assembler assembler, pc_t loop,
+                                             logic [4:0] counter_register);
+  assembler.at = loop;
+  assembler.addi(counter_register, counter_register, 1);
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, loop);
+  assembler.jal(5'd0, assembler.at);
+endfunction
+
+// Blocks of exactly one window each, chained by taken jumps
+function automatic void efe_build_chain(efe_assembler assembler, pc_t base, int blocks);
+  pc_t start;
+  for (int block = 0; block < blocks; block++) begin
+    start        = base + 64'(block * 64);
+    assembler.at = start;
+    if (block == 0) assembler.addi(REG_S1, REG_S1, -1);
+    else assembler.addi(REG_A2, REG_A2, 1);
+    for (int i = 1; i < WIDTH - 1; i++) assembler.addi(REG_A2, REG_A2, 1);
+    if (block == blocks - 1) begin
+      assembler.bne(REG_S1, 5'd0, base);
+      assembler.jal(5'd0, assembler.at);
+    end else begin
+      assembler.jal(5'd0, start + 64);
+    end
+  end
+endfunction
+
+// Straight-line windows of 32-bit instructions closed by the back branch
+function automatic void efe_build_straight(efe_assembler assembler, pc_t base, int windows);
+  assembler.at = base;
+  for (int i = 0; i < windows * WIDTH - 2; i++) assembler.addi(REG_A1, REG_A1, 1);
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, base);
+  assembler.jal(5'd0, assembler.at);
+endfunction
