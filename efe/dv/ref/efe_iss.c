@@ -1912,6 +1912,17 @@ long long efe_iss_get_csr(int number) {
   return (long long)value;
 }
 
+void efe_iss_set_csr(int number, long long value) {
+  effect_t effect;
+  memset(&effect, 0, sizeof(effect));
+  current = &effect;
+  csr_write((unsigned)number, (uint64_t)value);
+}
+
+void efe_iss_set_privilege(int privilege) {
+  hart.privilege = privilege;
+}
+
 int efe_iss_exit_code(void) {
   return exit_code;
 }

@@ -45,6 +45,8 @@ int       efe_iss_privilege(void);
 long long efe_iss_get_register(int index);
 void      efe_iss_set_register(int index, long long value);
 long long efe_iss_get_csr(int number);
+void      efe_iss_set_csr(int number, long long value);
+void      efe_iss_set_privilege(int privilege);
 int       efe_iss_exit_code(void);
 long long efe_iss_instret(void);
 int       efe_iss_probe(int bits, int *integer_reads, int *integer_writes, int *fp_reads,

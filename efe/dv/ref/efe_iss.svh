@@ -46,6 +46,8 @@ import "DPI-C" function int efe_iss_privilege();
 import "DPI-C" function longint efe_iss_get_register(input int index);
 import "DPI-C" function void efe_iss_set_register(input int index, input longint value);
 import "DPI-C" function longint efe_iss_get_csr(input int number);
+import "DPI-C" function void efe_iss_set_csr(input int number, input longint value);
+import "DPI-C" function void efe_iss_set_privilege(input int privilege);
 import "DPI-C" function int efe_iss_exit_code();
 import "DPI-C" function longint efe_iss_instret();
 import "DPI-C" function int efe_iss_probe(input int bits, output int integer_reads,

@@ -27,7 +27,7 @@ DECODER_CHECK       := $(REF_BUILD_DIR)/decoder_check
 # --------------------------------------------------------------------------
 # Targets
 # --------------------------------------------------------------------------
-.PHONY: ref-dpi iss-check decoder-check ref-check
+.PHONY: ref-dpi iss-check iss-regress decoder-check ref-check
 
 ref-dpi: $(REF_DPI_OBJECT)
 
@@ -62,3 +62,9 @@ ref-check: iss-check decoder-check
 # the reference simulator's
 iss-check: $(ISS_CHECK) programs
 	$(ISS_CHECK) $(PROGRAMS:%=$(PROGRAMS_BUILD_DIR)/%)
+
+# The same check over 100 random streams, outside CI
+ISS_REGRESS_SEEDS   ?= $(shell seq 1 100)
+
+iss-regress:
+	$(MAKE) iss-check RANDOM_SEEDS="$(ISS_REGRESS_SEEDS)"
