@@ -85,7 +85,7 @@ PNR_UNITS_FLOW   := OPENROAD_HIERARCHICAL=1 PRE_FLOORPLAN_TOOL_TCL=$(PNR_UNITS_H
 PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PRE_CTS_TOOL_TCL=$(PNR_ALIGN_HOOK) \
                     $(if $(PNR_UNITS),$(PNR_UNITS_FLOW)) \
                     $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+                    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(TOP) \
                     WORK_HOME=$(PNR_DIR)/flow \
                     OPENROAD_EXE=$(shell command -v laypnr) \
                     SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP).v \
@@ -105,7 +105,7 @@ GATE_SIM         := poppy sim -nospecify --threads 1 --build-threads $(PNR_CORES
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv gate gate-netlist \
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-unit gate gate-netlist \
         gate-test gate-reset
 
 pnr: pnr-check pnr-equiv gate
@@ -152,6 +152,16 @@ pnr-equiv: pnr-layout
 	mkdir -p $(PNR_EQUIV_DIR)
 	set -o pipefail; \
 	$(PNR_EQUIV) --netlist $(PNR_EQUIV_NETLIST) 2>&1 | tee $(PNR_EQUIV_DIR)/equiv.log
+
+# One unit laid out alone, at full size, from the block's configuration and
+# constraints, then checked and proved like the block (make pnr-unit
+# PNR_UNIT=module). It stands in where the whole block does not close.
+PNR_UNIT          ?=
+
+pnr-unit:
+	@test -n "$(PNR_UNIT)" || { echo "pnr-unit: PNR_UNIT is not set"; exit 1; }
+	$(MAKE) --no-print-directory -k pnr-check pnr-equiv TOP=$(PNR_UNIT) PNR_UNITS= \
+	  PNR_SDC=$(PNR_SDC) PNR_DIR=$(PNR_DIR)/unit/$(PNR_UNIT)
 
 # ------------------------------------------------------------------------------
 # Gate level
