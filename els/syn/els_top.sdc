@@ -49,22 +49,31 @@ set output_delay_min      -20
 set input_driver          BUFx2_ASAP7_75t_R
 set output_load           2.0
 
-set response_inputs [get_ports {memory_els_load_response_i* memory_els_translation_response_i*}]
-set request_outputs [get_ports {els_memory_load_request_o* els_memory_translation_request_o*}]
+# A unit laid out alone has none of the memory side's ports, so those two
+# groups may be empty.
+set response_inputs [get_ports -quiet {memory_els_load_response_i* memory_els_translation_response_i*}]
+set request_outputs [get_ports -quiet {els_memory_load_request_o* els_memory_translation_request_o*}]
 set data_inputs     [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set data_inputs     [delete_from_list $data_inputs $response_inputs]
-set data_outputs    [delete_from_list [all_outputs] $request_outputs]
+set data_outputs    [all_outputs]
+
+if {[llength $response_inputs] > 0} {
+  set data_inputs [delete_from_list $data_inputs $response_inputs]
+  set_input_delay  -clock clk_port -max $response_delay_max $response_inputs
+  set_input_delay  -clock clk_port -min $input_delay_min    $response_inputs
+  set_driving_cell -lib_cell $input_driver -pin Y $response_inputs
+}
+if {[llength $request_outputs] > 0} {
+  set data_outputs [delete_from_list $data_outputs $request_outputs]
+  set_output_delay -clock clk_port -max $request_delay_max  $request_outputs
+  set_output_delay -clock clk_port -min $output_delay_min   $request_outputs
+}
 
 set_input_delay  -clock clk_port -max $input_delay_max    $data_inputs
 set_input_delay  -clock clk_port -min $input_delay_min    $data_inputs
-set_input_delay  -clock clk_port -max $response_delay_max $response_inputs
-set_input_delay  -clock clk_port -min $input_delay_min    $response_inputs
 set_output_delay -clock clk_port -max $output_delay_max   $data_outputs
 set_output_delay -clock clk_port -min $output_delay_min   $data_outputs
-set_output_delay -clock clk_port -max $request_delay_max  $request_outputs
-set_output_delay -clock clk_port -min $output_delay_min   $request_outputs
 
-set_driving_cell -lib_cell $input_driver -pin Y [concat $data_inputs $response_inputs]
+set_driving_cell -lib_cell $input_driver -pin Y $data_inputs
 set_load $output_load [all_outputs]
 
 # ------------------------------------------------------------------------------
