@@ -1,6 +1,7 @@
 rtl/config/formal/efe_config_pkg.sv
 rtl/pkg/efe_pkg.sv
 rtl/predict/efe_predict_pkg.sv
+rtl/ftq/efe_ftq_pkg.sv
 rtl/fetch/efe_fetch_pkg.sv
 rtl/common/efe_reset_sync.sv
 rtl/common/efe_ram_1r1w.sv
