@@ -284,18 +284,20 @@ module efe_direction
           && (tagged_write_index[table_index] == tagged_read_index[table_index]);
       end
     end
+  end
 
-    // Useful bits
-    for (genvar entry = 0; entry < TAGGED_ENTRIES; entry++) begin : g_entry
-      for (genvar slot = 0; slot < BRANCH_SLOTS; slot++) begin : g_slot
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            useful_q[table_index][entry][slot] <= 1'b0;
-          end else if (useful_clear) begin
-            useful_q[table_index][entry][slot] <= 1'b0;
-          end else if (useful_write[table_index][slot]
-                       && (tagged_write_index[table_index] == TAGGED_INDEX_W'(entry))) begin
-            useful_q[table_index][entry][slot] <= useful_value[table_index][slot];
+  // Useful bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      useful_q <= '0;
+    end else if (useful_clear) begin
+      useful_q <= '0;
+    end else begin
+      for (int table_index = 0; table_index < TAGGED_TABLES; table_index++) begin
+        for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
+          if (useful_write[table_index][slot]) begin
+            useful_q[table_index][tagged_write_index[table_index]][slot] <=
+              useful_value[table_index][slot];
           end
         end
       end
