@@ -415,9 +415,10 @@ static void random_full(void) {
       break;
     }
     case 2: {
-      unsigned funct3 = pick(8);
+      unsigned funct3     = pick(8);
+      int      arithmetic = chance(50) ? 0x400 : 0;
       if (funct3 == 1) emit32(i_type(OPCODE_OP_IMM, rd, 1, rs1, (int)pick(64)));
-      else if (funct3 == 5) emit32(i_type(OPCODE_OP_IMM, rd, 5, rs1, (int)pick(64) | (chance(50) ? 0x400 : 0)));
+      else if (funct3 == 5) emit32(i_type(OPCODE_OP_IMM, rd, 5, rs1, (int)pick(64) | arithmetic));
       else emit32(i_type(OPCODE_OP_IMM, rd, funct3, rs1, imm));
       break;
     }
@@ -460,11 +461,9 @@ static void random_full(void) {
     }
     case 11: {
       unsigned funct3 = chance(50) ? 3 : 2;
-      if (chance(50)) {
-        emit32(i_type(OPCODE_LOAD_FP, fd, funct3, REG_GP, data_offset(funct3 == 3 ? 8 : 4, -2048, 2047)));
-      } else {
-        emit32(s_type(OPCODE_STORE_FP, funct3, REG_GP, fs2, data_offset(funct3 == 3 ? 8 : 4, -2048, 2047)));
-      }
+      int      offset = data_offset(funct3 == 3 ? 8 : 4, -2048, 2047);
+      if (chance(50)) emit32(i_type(OPCODE_LOAD_FP, fd, funct3, REG_GP, offset));
+      else emit32(s_type(OPCODE_STORE_FP, funct3, REG_GP, fs2, offset));
       break;
     }
     case 12: {

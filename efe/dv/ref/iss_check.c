@@ -1,5 +1,5 @@
 /* ========================================================================== */
-/* iss_check.c : instruction-set model against reference commit traces       */
+/* iss_check.c : instruction-set model against reference commit traces        */
 /* ========================================================================== */
 
 #include <stdio.h>

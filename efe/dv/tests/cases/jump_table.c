@@ -1,5 +1,5 @@
 /* ========================================================================== */
-/* jump_table.c : switch-table interpreter and function pointers           */
+/* jump_table.c : switch-table interpreter and function pointers              */
 /* ========================================================================== */
 
 #define NOINLINE __attribute__((noinline))
@@ -132,7 +132,10 @@ int main(void) {
   long result = 0;
   int  steps  = 0;
 
-  for (long seed = 1; seed <= 6; seed++) result = (long)((unsigned long)result * 31 + (unsigned long)interpret(seed, &steps));
+  for (long seed = 1; seed <= 6; seed++) {
+    unsigned long value = (unsigned long)interpret(seed, &steps);
+    result = (long)((unsigned long)result * 31 + value);
+  }
 
   return (result != EXPECTED_RESULT) + (steps != EXPECTED_STEPS);
 }
