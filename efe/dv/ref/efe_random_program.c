@@ -666,10 +666,19 @@ static void segment(context_t context) {
 /* -------------------------------------------------------------------------- */
 /* Program                                                                    */
 /* -------------------------------------------------------------------------- */
+/* lui and addiw for a signed 32-bit value, else the upper part, a shift by
+ * 12 and an addi of the low 12 bits */
 static void load_constant(unsigned rd, uint64_t value) {
-  int      low   = (int)(((value & 0xFFF) ^ 0x800) - 0x800);
-  uint32_t upper = (uint32_t)(value - (uint64_t)(int64_t)low);
-  emit32(u_type(OPCODE_LUI, rd, upper));
+  int64_t signed_value = (int64_t)value;
+  int     low          = (int)(((value & 0xFFF) ^ 0x800) - 0x800);
+  if (signed_value >= INT32_MIN && signed_value <= INT32_MAX) {
+    uint32_t upper = (uint32_t)(value - (uint64_t)(int64_t)low);
+    emit32(u_type(OPCODE_LUI, rd, upper));
+    emit32(i_type(OPCODE_OP_IMM_32, rd, 0, rd, low));
+    return;
+  }
+  load_constant(rd, (uint64_t)((signed_value - low) >> 12));
+  emit32(i_type(OPCODE_OP_IMM, rd, 1, rd, 12));
   emit32(i_type(OPCODE_OP_IMM, rd, 0, rd, low));
 }
 
