@@ -34,6 +34,10 @@ import "DPI-C" function int efe_iss_translate(input longint virtual_address, inp
 // ----------------------------------------------------------------------------
 // Execution
 // ----------------------------------------------------------------------------
+// A step returns 1 once the program has written its exit status to tohost.
+// An instruction that traps commits nothing: trap is 1, cause and trap_value
+// hold the exception and mtval or stval, and next_pc is the handler. The
+// bits of a fetch that faulted on its second half hold the first half.
 import "DPI-C" function int efe_iss_step(output longint pc, output int bits, output int length,
                                          output longint next_pc, output int kind,
                                          output int taken, output longint target,
@@ -57,7 +61,8 @@ import "DPI-C" function int efe_iss_probe(input int bits, output int integer_rea
 // ----------------------------------------------------------------------------
 // Constants
 // ----------------------------------------------------------------------------
-// Step kinds
+// Step kinds, which differ from branch_kind_e: an indirect call is kept
+// apart from a direct one
 localparam int EFE_ISS_KIND_NONE          = 0;
 localparam int EFE_ISS_KIND_CONDITIONAL   = 1;
 localparam int EFE_ISS_KIND_JUMP          = 2;
@@ -66,7 +71,8 @@ localparam int EFE_ISS_KIND_RETURN        = 4;
 localparam int EFE_ISS_KIND_INDIRECT      = 5;
 localparam int EFE_ISS_KIND_INDIRECT_CALL = 6;
 
-// Page permissions
+// Page permissions of efe_iss_map_page, used in S and U modes once satp
+// selects a translation mode
 localparam int EFE_ISS_PAGE_READ          = 'h1;
 localparam int EFE_ISS_PAGE_WRITE         = 'h2;
 localparam int EFE_ISS_PAGE_EXECUTE       = 'h4;
