@@ -271,7 +271,9 @@ Field                Bits    Meaning
 ==================== ======= ==============================================================
 
 Fields that the table in section 4.1 does not name for an instruction are
-zero, and an unused register is class none with number 0. Integer register
+zero, except ``branch_kind``, which is ``KIND_NONE`` for every micro-op that
+is not a control transfer, illegal ones included. An unused register is class
+none with number 0. Integer register
 x0 is given as class none with number 0 wherever it is a source or a
 destination, so a source of class none reads zero. A compressed instruction
 gives the micro-op of its 32-bit expansion with ``compressed`` set and the
@@ -373,8 +375,8 @@ Zifencei or the privileged set named in section 1, with these rules:
 * Compressed: the all-zero half-word, C.ADDI4SPN with a zero immediate,
   C.LWSP and C.LDSP with rd x0, C.JR with rs1 x0, C.ADDIW with rd x0,
   C.ADDI16SP with a zero immediate, C.LUI with a zero immediate, quadrant 0
-  with ``funct3`` 100, and quadrant 1 ``funct3`` 100 with bit 12 set and
-  bits 6:5 equal to 10 or 11 are illegal.
+  with ``funct3`` 100, and quadrant 1 ``funct3`` 100 with bits 11:10 equal
+  to 11, bit 12 set and bits 6:5 equal to 10 or 11 are illegal.
 * The compressed HINT encodings (C.NOP with a nonzero immediate, C.ADDI with
   a zero immediate, C.LI, C.LUI, C.MV and C.ADD with rd x0, C.SLLI with rd x0
   or a zero shift, C.SRLI and C.SRAI with a zero shift) are legal and decode
