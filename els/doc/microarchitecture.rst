@@ -86,8 +86,9 @@ boundary) and registers the answer. In L3 it sends the picked store's index,
 compares the full address against the entry read back, merges and aligns
 the data and writes the load-queue entry. It also checks the wake events of
 its L2 and L3 cycles against the park condition and writes ``woken`` when
-one matched. The load queue watches wake events from the cycle after the
-write on.
+one matched. This is the only compare of those events. The load queue keeps
+no copy of them and compares wake events only for entries already parked,
+from the cycle after the write on.
 
 2.3 Store-address pipe
 ----------------------

@@ -48,19 +48,8 @@ module els_load_queue_park
   // ==========================================================================
   // Wake events
   // ==========================================================================
-  // The events of a load's L2 cycle are kept one cycle, so that a fill or
-  // refill presented with the response that names it still wakes the load
-  // when it parks in L3.
-  wake_t wake_l2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_l2_q <= '0;
-    end else begin
-      wake_l2_q <= memory_wake;
-    end
-  end
-
+  // A load parking in L3 brings the events of its L2 and L3 cycles already
+  // compared in its pipe, so the queue compares only entries already parked.
   function automatic logic wake_match(input park_e park, input handle_t handle, input wake_t wake);
     logic match;
     case (park)
@@ -111,8 +100,6 @@ module els_load_queue_park
   lq_mask_t               woken_q;
   lq_mask_t               entry_written;
   park_e                  written_park   [LOAD_QUEUE_ENTRIES];
-  handle_t                written_handle [LOAD_QUEUE_ENTRIES];
-  logic                   written_woken  [LOAD_QUEUE_ENTRIES];
   lq_mask_t               written_wake;
   lq_mask_t               parked_wake;
   lq_mask_t               replay_pick_q;
@@ -121,22 +108,17 @@ module els_load_queue_park
 
   always_comb begin
     for (int entry = 0; entry < LOAD_QUEUE_ENTRIES; entry++) begin
-      entry_written[entry]  = 1'b0;
-      written_park[entry]   = PARK_NONE;
-      written_handle[entry] = '0;
-      written_woken[entry]  = 1'b0;
+      entry_written[entry] = 1'b0;
+      written_park[entry]  = PARK_NONE;
+      written_wake[entry]  = 1'b0;
       for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
         if (entry_write_l3[pipe][entry]) begin
           entry_written[entry] = 1'b1;
           written_park[entry]  = park_e'(written_park[entry] |
                                          load_pipe_load_queue_write_l3[pipe].park);
-          written_handle[entry] |= load_pipe_load_queue_write_l3[pipe].handle;
-          written_woken[entry] |= load_pipe_load_queue_write_l3[pipe].woken;
+          written_wake[entry] |= load_pipe_load_queue_write_l3[pipe].woken;
         end
       end
-      written_wake[entry] = written_woken[entry] ||
-        wake_match(written_park[entry], written_handle[entry], memory_wake) ||
-        wake_match(written_park[entry], written_handle[entry], wake_l2_q);
       parked_wake[entry] = wake_match(park_q[entry], access_q[entry].handle, memory_wake) ||
         ((park_q[entry] == PARK_RETRY) && (retry_q[entry] == RETRY_W'(RETRY_CYCLES - 1)));
     end
