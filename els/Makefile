@@ -13,8 +13,10 @@ BUILDS           ?= large small
 TOP              ?= els_top
 TB_TOP           ?= els_tb
 REGRESSION       ?= dv/tests/regression.list
+REGRESS_LIST     ?= dv/tests/regress.list
 JOBS             ?= $(shell nproc)
 TEST_TIMEOUT     ?= 900
+REGRESS_TIMEOUT  ?= 3600
 TEST_PLUSARGS    ?=
 TEST_RESULTS     ?=
 VERILATOR_LINES  ?= none
@@ -78,13 +80,14 @@ VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} \
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
-.PHONY: help lint lint-format format elab test mutants
+.PHONY: help lint lint-format format elab test regress mutants
 
 help:
 	@echo "make lint     formatter check, Verilator -Wall and slang on every build"
 	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator"
+	@echo "make regress  long lines on the simulator, outside CI"
 	@echo "make model    the two ordering models, outside CI"
 	@echo "make mutants  mutant rows, each against its own test"
 	@echo "make coverage line and branch coverage of the RTL, Verilator builds"
@@ -131,6 +134,16 @@ test: regs-check programs
 	  --run '$(SIM_RUN)' --lines all \
 	  --simulator verilator --check '' --compile '$(COVERAGE_COMPILE)' \
 	  --run '$(COVERAGE_RUN)' --lines $(VERILATOR_LINES)
+
+# Long lines, outside CI
+regress: programs
+	$(PYTHON) dv/run_tests.py --list $(REGRESS_LIST) --build-dir $(BUILD_DIR)/regress \
+	  --jobs $(JOBS) --timeout $(REGRESS_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
+	  --plusargs '$(TEST_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  --results $(BUILD_DIR)/regress/results.tsv \
+	  $(foreach build,$(BUILDS),--sources $(build)='$(RTL_SOURCES_$(build)) $(CHECKERS)') \
+	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
+	  --run '$(SIM_RUN)' --lines all
 
 # ------------------------------------------------------------------------------
 # Mutants

@@ -10,12 +10,15 @@ endclass
 class els_trace_program;
   string           path;
   els_op           ops[$];
+  els_producers    producers[$];
   longint unsigned expected[$];
   bit              compared[$];
   int unsigned     line_of[$];
   els_trace_word   image[$];
   els_trace_word   final_image[$];
   int unsigned     loads_compared;
+  int unsigned     loads_foreign;
+  int unsigned     words_foreign;
   int unsigned     mismatches;
 
   function new(string path);
@@ -56,6 +59,25 @@ class els_trace_program;
     return int'(((pc >> 1) ^ (pc >> 11)) & 64'h3FF);
   endfunction
 
+  // Distances back to the producers, comma-separated, or - for none
+  function bit read_distances(string text, int unsigned number, ref int unsigned distances[$]);
+    int unsigned start = 0;
+    if (text == "-" || text == "") return 1'b1;
+    for (int unsigned i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        string field = text.substr(start, i - 1);
+        int    distance = field.atoi();
+        if (distance <= 0 || $sformatf("%0d", distance) != field) begin
+          els_fail($sformatf("%s:%0d: producer distance '%s'", path, number, field));
+          return 1'b0;
+        end
+        distances.push_back(distance);
+        start = i + 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function bit read_word(string text, int unsigned number, ref els_trace_word words[$]);
     string         tag;
     els_trace_word word = new();
@@ -84,12 +106,23 @@ class els_trace_program;
     int unsigned     successor;
     int unsigned     aq;
     int unsigned     rl;
+    string           address_from;
+    string           data_from;
+    int              fields;
     els_op           op = new();
+    els_producers    sources = new();
 
-    if ($sscanf(text, "%s %d %d %d %h %h %h %h %d %d %h %h %h %s %d %d", kind_name, size,
-                is_signed, fp_word, address, value, data, base, immediate, target, pc,
-                predecessor, successor, amo_name, aq, rl) != 16 || !kind_of(kind_name, op.kind)) begin
+    address_from = "-";
+    data_from    = "-";
+    fields = $sscanf(text, "%s %d %d %d %h %h %h %h %d %d %h %h %h %s %d %d %s %s", kind_name,
+                     size, is_signed, fp_word, address, value, data, base, immediate, target, pc,
+                     predecessor, successor, amo_name, aq, rl, address_from, data_from);
+    if ((fields != 16 && fields != 18) || !kind_of(kind_name, op.kind)) begin
       els_fail($sformatf("%s:%0d: not a trace line: %s", path, number, text));
+      return 1'b0;
+    end
+    if (!read_distances(address_from, number, sources.address) ||
+        !read_distances(data_from, number, sources.data)) begin
       return 1'b0;
     end
 
@@ -117,6 +150,7 @@ class els_trace_program;
 
     // A store-conditional result depends on the memory side's answer
     ops.push_back(op);
+    producers.push_back((sources.address.size() != 0 || sources.data.size() != 0) ? sources : null);
     expected.push_back(value);
     compared.push_back(target != 0 && op.kind inside {OP_LOAD, OP_LR, OP_AMO});
     line_of.push_back(number);
@@ -179,12 +213,27 @@ class els_trace_program;
   endfunction
 
   function void feed(els_program source);
-    foreach (ops[i]) source.add(ops[i]);
+    foreach (ops[i]) source.add(ops[i], producers[i]);
   endfunction
 
   // --------------------------------------------------------------------------
   // End of the run
   // --------------------------------------------------------------------------
+  // Bytes that another hart or agent wrote during the run hold values the
+  // reference simulator never saw, so only the perform-window checker judges
+  // the loads of them.
+  function bit foreign(els_coherent_memory memory, longint unsigned address, int unsigned size,
+                       int unsigned hart);
+    for (longint unsigned byte_address = address; byte_address < address + size; byte_address++) begin
+      if (!memory.history.exists(byte_address)) continue;
+      foreach (memory.history[byte_address][i]) begin
+        int writer = memory.history[byte_address][i].hart;
+        if (writer >= 0 && writer != int'(hart)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void check(els_core core, els_coherent_memory memory);
     foreach (ops[position]) begin
       els_op committed;
@@ -196,6 +245,10 @@ class els_trace_program;
       end
       if (!compared[position]) continue;
       committed = core.last_instance[position];
+      if (foreign(memory, ops[position].address, ops[position].size, core.hart)) begin
+        loads_foreign++;
+        continue;
+      end
       loads_compared++;
       if (committed.value != expected[position]) begin
         els_fail($sformatf("%s:%0d: %s committed %016h, expected %016h", path,
@@ -207,13 +260,18 @@ class els_trace_program;
 
     foreach (final_image[i]) begin
       longint unsigned seen = memory.read_word(final_image[i].address);
+      if (foreign(memory, final_image[i].address, 8, core.hart)) begin
+        words_foreign++;
+        continue;
+      end
       if (seen != final_image[i].data) begin
         els_fail($sformatf("%s: doubleword %0h holds %016h at the end, expected %016h", path,
                            final_image[i].address, seen, final_image[i].data));
         mismatches++;
       end
     end
-    $display("program %s: %0d operations, %0d load values compared, %0d doublewords, %0d mismatches",
-             path, ops.size(), loads_compared, final_image.size(), mismatches);
+    $display("program %s: %0d operations, %0d load values compared, %0d doublewords, %0d mismatches, %0d loads and %0d doublewords written by others",
+             path, ops.size(), loads_compared, final_image.size() - words_foreign, mismatches,
+             loads_foreign, words_foreign);
   endfunction
 endclass

@@ -31,6 +31,13 @@ program order, with these fields separated by spaces:
   fence      predecessor and successor sets, one hex digit each (i o r w)
   amo        AMO function, or - for any other kind
   aq rl      ordering bits of an AMO, LR or SC
+  producers  of the address and of the store data: the older trace lines
+             whose loaded values reach the base and the data register,
+             through any instructions between, each given as its distance
+             back in trace lines, comma-separated, or - for none
+
+Producers are followed through the source registers of every committed
+instruction, and a register keeps only its youngest PRODUCERS_KEPT.
 """
 
 import argparse
@@ -47,6 +54,8 @@ AMO_FUNCTIONS = {
 }
 FENCE_ALL = 0xF
 FENCE_READ_WRITE = 0x3
+PRODUCERS_KEPT = 8
+FP = 32
 
 
 # --------------------------------------------------------------------------
@@ -178,6 +187,94 @@ def decode(word, length):
 
 
 # --------------------------------------------------------------------------
+# Source registers
+# --------------------------------------------------------------------------
+# Integer registers are 1 to 31 and FP registers 32 to 63, as in the trace
+FP_FROM_INTEGER = (0x68, 0x69, 0x78, 0x79)
+FP_ONE_SOURCE = (0x20, 0x21, 0x2C, 0x2D, 0x60, 0x61, 0x70, 0x71)
+
+
+def sources_full(word):
+    opcode = word & 0x7F
+    funct3 = (word >> 12) & 7
+    rs1 = (word >> 15) & 0x1F
+    rs2 = (word >> 20) & 0x1F
+    if opcode in (0x03, 0x07, 0x13, 0x1B, 0x67):
+        return [rs1]
+    if opcode in (0x23, 0x2F, 0x33, 0x3B, 0x63):
+        return [rs1, rs2]
+    if opcode == 0x27:
+        return [rs1, FP + rs2]
+    if opcode == 0x73:
+        return [rs1] if funct3 in (1, 2, 3) else []
+    if opcode in (0x43, 0x47, 0x4B, 0x4F):
+        return [FP + rs1, FP + rs2, FP + (word >> 27)]
+    if opcode == 0x53:
+        funct7 = word >> 25
+        if funct7 in FP_FROM_INTEGER:
+            return [rs1]
+        if funct7 in FP_ONE_SOURCE:
+            return [FP + rs1]
+        return [FP + rs1, FP + rs2]
+    return []
+
+
+def sources_compressed(word):
+    quadrant = word & 3
+    funct3 = (word >> 13) & 7
+    full = (word >> 7) & 0x1F
+    low = 8 + ((word >> 7) & 7)
+    second = 8 + ((word >> 2) & 7)
+    if quadrant == 0:
+        if funct3 == 0:
+            return [2]
+        if funct3 in (1, 2, 3):
+            return [low]
+        if funct3 == 5:
+            return [low, FP + second]
+        return [low, second]
+    if quadrant == 1:
+        if funct3 in (0, 1):
+            return [full]
+        if funct3 == 3:
+            return [2] if full == 2 else []
+        if funct3 == 4:
+            if (word >> 10) & 3 == 3:
+                return [low, second]
+            return [low]
+        if funct3 in (6, 7):
+            return [low]
+        return []
+    rs2 = (word >> 2) & 0x1F
+    if funct3 == 0:
+        return [full]
+    if funct3 in (1, 2, 3):
+        return [2]
+    if funct3 == 4:
+        if rs2 == 0:
+            return [full]
+        return [full, rs2] if (word >> 12) & 1 else [rs2]
+    if funct3 == 5:
+        return [2, FP + rs2]
+    return [2, rs2]
+
+
+def sources(word, length):
+    found = sources_full(word) if length == 4 else sources_compressed(word)
+    return [register for register in found if register != 0]
+
+
+def youngest(indices):
+    return frozenset(sorted(indices)[-PRODUCERS_KEPT:])
+
+
+def producer_field(indices, index):
+    if not indices:
+        return "-"
+    return ",".join(str(index - producer) for producer in sorted(indices, reverse=True))
+
+
+# --------------------------------------------------------------------------
 # Log fields
 # --------------------------------------------------------------------------
 def parse_effects(text):
@@ -208,16 +305,18 @@ def parse_effects(text):
 # --------------------------------------------------------------------------
 # Trace
 # --------------------------------------------------------------------------
-def trace_line(access, pc, address, value, data, base):
-    return "%-5s %d %d %d %016x %016x %016x %016x %5d %2d %016x %x %x %-4s %d %d\n" % (
+def trace_line(access, pc, address, value, data, base, producers=("-", "-")):
+    return "%-5s %d %d %d %016x %016x %016x %016x %5d %2d %016x %x %x %-4s %d %d %s %s\n" % (
         access.kind, access.size, access.is_signed, access.fp_word, address, value & MASK64,
         data & MASK64, base & MASK64, access.immediate, access.register, pc,
-        access.predecessor, access.successor, access.amo, access.aq, access.rl)
+        access.predecessor, access.successor, access.amo, access.aq, access.rl,
+        producers[0], producers[1])
 
 
 def convert(log_path, program, replay):
     text_start, text_end, words = program.text_start, program.text_end, program.words
     registers = [0] * 64
+    producers = [frozenset()] * 64
     lines = []
     inside = False
     left = False
@@ -247,9 +346,13 @@ def convert(log_path, program, replay):
 
             # Operands are read before this instruction's own writes
             access = decode(word, length) if in_program else None
+            index = len(lines)
             if access is not None:
                 base = registers[access.base_register]
                 data = registers[access.data_register] if access.data_register is not None else 0
+                fields = (producer_field(producers[access.base_register], index),
+                          producer_field(producers[access.data_register], index)
+                          if access.data_register is not None else "-")
                 if access.kind == "fence":
                     lines.append(trace_line(access, pc, 0, 0, 0, 0))
                 else:
@@ -267,8 +370,21 @@ def convert(log_path, program, replay):
                     if access.register != 0 and access.register not in writes:
                         sys.exit("memory_trace.py: no destination write logged at %x" % pc)
                     value = writes.get(access.register, 0) if access.register != 0 else 0
-                    lines.append(trace_line(access, pc, address, value, data, base))
+                    lines.append(trace_line(access, pc, address, value, data, base, fields))
                     replay_access(replay, access, pc, address, value, stores)
+
+            # A loaded value starts a chain, any other result carries those of its sources
+            if in_program:
+                carried = youngest(set().union(*(producers[source]
+                                                 for source in sources(word, length))))
+                for number in writes:
+                    if number == 0:
+                        continue
+                    if (access is not None and access.kind != "fence" and
+                            number == access.register):
+                        producers[number] = frozenset([index])
+                    else:
+                        producers[number] = carried
 
             for number, value in writes.items():
                 if number != 0:
@@ -415,7 +531,7 @@ def main():
         output.write("# image address data\n")
         output.writelines("image %016x %016x\n" % (word, replay.word(word, True)) for word in words)
         output.write("# kind size signed fp address value data base immediate register pc "
-                     "fence amo aq rl\n")
+                     "fence amo aq rl producers\n")
         output.writelines(lines)
         output.write("# final address data\n")
         output.writelines("final %016x %016x\n" % (word, replay.word(word, False)) for word in words)

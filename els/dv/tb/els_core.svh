@@ -133,6 +133,7 @@ class els_core;
   int unsigned       address_latency[int unsigned];
   replay_cause_e     last_replay_cause;
   int unsigned       first_cycle_groups;
+  int unsigned       dependent_issues;
   bit                trace;
 
   function new(int unsigned hart, els_knobs knobs, longint unsigned seed,
@@ -881,8 +882,25 @@ class els_core;
     return 1'b0;
   endfunction
 
+  // An address or store data is ready once every older load whose value
+  // reaches it has written back. Random operations name no producers.
+  function bit operands_ready(els_op op, bit data);
+    longint unsigned found[$];
+    if (op.wrong_path || !source.scripted) return 1'b1;
+    source.producers_of(op.position, data, found);
+    foreach (found[i]) begin
+      els_op producer;
+      if (!last_instance.exists(found[i])) return 1'b0;
+      producer = last_instance[found[i]];
+      if (!producer.written_back && producer.commit_cycle == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Random issue stops in a kill cycle; a directed issue goes out even then,
-  // so a case can kill an operation in its first stage.
+  // so a case can kill an operation in its first stage. Operands come from
+  // the register values of the program's producers, so an operation waits
+  // for their writebacks.
   function void issue_step(bit killed);
     els_op loads[$];
     els_op stores[$];
@@ -891,9 +909,13 @@ class els_core;
     foreach (rob[i]) begin
       els_op op = rob[i];
       if (op.other || op.dispatch_cycle >= els_cycle || forced(op)) continue;
-      if (op.uses_load_pipe() && !op.address_issued) loads.push_back(op);
-      if (op.uses_store_pipe() && !op.address_issued) stores.push_back(op);
-      if (op.uses_store_pipe() && !op.data_issued) data.push_back(op);
+      if (op.uses_load_pipe() && !op.address_issued && operands_ready(op, 1'b0)) begin
+        loads.push_back(op);
+      end
+      if (op.uses_store_pipe() && !op.address_issued && operands_ready(op, 1'b0)) begin
+        stores.push_back(op);
+      end
+      if (op.uses_store_pipe() && !op.data_issued && operands_ready(op, 1'b1)) data.push_back(op);
     end
 
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
@@ -913,6 +935,10 @@ class els_core;
       op.address_issued = 1'b1;
       op.issue_cycle    = els_cycle;
       load_issue[pipe]  = op;
+      if (!op.wrong_path && source.producers.exists(op.position) &&
+          source.producers[op.position].address.size() != 0) begin
+        dependent_issues++;
+      end
       if (trace) $display("%0d hart %0d issue pipe %0d entry %0d %s", els_cycle, hart, pipe,
                           op.load_index, op.describe());
     end
@@ -986,7 +1012,8 @@ class els_core;
              hart, rob_wraps, load_wraps, store_wraps, full_load_queue_cycles,
              full_store_queue_cycles, reference.loads_checked, reference.shared_values_newer,
              reference.stores_drained);
-    $display("hart %0d: issue to writeback latency%s", hart, latencies);
+    $display("hart %0d: issue to writeback latency%s, %0d loads issued after their address producers",
+             hart, latencies, dependent_issues);
     latencies = "";
     foreach (address_latency[latency]) begin
       latencies = {latencies, $sformatf(" %0d:%0d", latency, address_latency[latency])};

@@ -22,6 +22,11 @@ class els_perform_window;
   longint unsigned    barrier_point;
   longint unsigned    barrier_stores;
 
+  // reservation of the last LR: its line and the cycle its read was accepted
+  bit                 reserved;
+  longint unsigned    reserved_line;
+  longint unsigned    reserved_cycle;
+
   // own stores by commit serial
   longint unsigned    stores_committed;
   longint unsigned    stores_drained;
@@ -39,6 +44,7 @@ class els_perform_window;
   int unsigned        raised_by_byte;
   int unsigned        raised_by_issue;
   int unsigned        atomics_checked;
+  int unsigned        conditionals_checked;
   int unsigned        violations;
   longint unsigned    widest_window;
 
@@ -47,6 +53,7 @@ class els_perform_window;
     this.memory    = memory;
     this.hart_reference = hart_reference;
     loads_point    = 0;
+    reserved       = 1'b0;
     barrier_point  = 0;
     barrier_stores = 0;
     stores_committed = 0;
@@ -55,6 +62,7 @@ class els_perform_window;
 
   // A reset loses the stores that have not drained, and they never will
   function void reset();
+    reserved         = 1'b0;
     stores_committed = stores_drained;
     if (barrier_stores > stores_drained) barrier_stores = stores_drained;
   endfunction
@@ -275,6 +283,36 @@ class els_perform_window;
     end
   endfunction
 
+  // A successful SC needs the reservation of the last LR, on its own line,
+  // and no write of another agent to that line between the LR's read and
+  // its own write. The memory applies the writes of one cycle hart by hart
+  // and those of outside agents last, so a write in the cycle of the read
+  // came after it when its writer comes later in that order.
+  function void check_conditional(els_op op);
+    longint unsigned line = els_line(op.address);
+    conditionals_checked++;
+    if (!reserved || reserved_line != line) begin
+      report_violation(op, reserved ? $sformatf("SC succeeded on line %0h, the reservation is on %0h",
+                                                line, reserved_line) :
+                                      "SC succeeded with no LR since the last SC");
+      return;
+    end
+    for (longint unsigned address = line; address < line + LINE_BYTES; address++) begin
+      if (!memory.history.exists(address)) continue;
+      foreach (memory.history[address][i]) begin
+        els_write_record record = memory.history[address][i];
+        if (record.hart < 0 || record.hart == int'(hart) || record.order >= op.write_sequence) continue;
+        if (record.cycle > reserved_cycle ||
+            (record.cycle == reserved_cycle && record.hart > int'(hart))) begin
+          report_violation(op, $sformatf("SC succeeded after write %0d of agent %0d to byte %0h in cycle %0d, since the LR read in cycle %0d",
+                                         record.order, record.hart, address, record.cycle,
+                                         reserved_cycle));
+          return;
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Commit of each kind
   // --------------------------------------------------------------------------
@@ -283,6 +321,10 @@ class els_perform_window;
   function void commit(els_op op);
     longint unsigned point;
     sample();
+    if (op.kind == OP_SC) begin
+      if (!op.exception && op.write_seen && op.write_success) check_conditional(op);
+      reserved = 1'b0;
+    end
     if (op.exception) return;
     case (op.kind)
       OP_STORE: stores_committed++;
@@ -294,6 +336,9 @@ class els_perform_window;
         loads_checked++;
         point = check_read(op, op.value, memory.order, "LR");
         barrier(point, 1'b1);
+        reserved       = 1'b1;
+        reserved_line  = els_line(op.address);
+        reserved_cycle = op.accept_cycle;
       end
       OP_AMO: begin
         if (!op.write_seen) return;
@@ -314,8 +359,8 @@ class els_perform_window;
   endfunction
 
   function void report();
-    $display("hart %0d: perform window %0d loads, %0d atomics, %0d barriers, %0d own bytes, bounds raised %0d by barriers %0d by bytes %0d by issue, widest %0d writes, %0d violations",
-             hart, loads_checked, atomics_checked, barriers, own_bytes, raised_by_barrier,
-             raised_by_byte, raised_by_issue, widest_window, violations);
+    $display("hart %0d: perform window %0d loads, %0d atomics, %0d successful SC, %0d barriers, %0d own bytes, bounds raised %0d by barriers %0d by bytes %0d by issue, widest %0d writes, %0d violations",
+             hart, loads_checked, atomics_checked, conditionals_checked, barriers, own_bytes,
+             raised_by_barrier, raised_by_byte, raised_by_issue, widest_window, violations);
   endfunction
 endclass

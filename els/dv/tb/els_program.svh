@@ -2,6 +2,13 @@
 // els_program.svh : per-hart program of memory operations
 // ============================================================================
 
+// Older operations of the program whose loaded values reach an operation's
+// base register or its store data, as distances back in program order
+class els_producers;
+  int unsigned address[$];
+  int unsigned data[$];
+endclass
+
 class els_program;
   els_knobs        knobs;
   els_random       random;
@@ -10,6 +17,8 @@ class els_program;
   longint unsigned generated;
   longint unsigned released;
   els_op           script[$];
+  els_producers    script_producers[$];
+  els_producers    producers[longint unsigned];
   bit              scripted;
   bit              idle;
 
@@ -165,8 +174,11 @@ class els_program;
   function void generate_next();
     els_op op;
     if (scripted) begin
+      els_producers sources;
       if (script.size() == 0) return;
-      op = script.pop_front();
+      op      = script.pop_front();
+      sources = script_producers.pop_front();
+      if (sources != null) producers[generated] = sources;
     end else begin
       op = random_op();
       if (op.kind == OP_LR && random.chance(700)) begin
@@ -201,13 +213,28 @@ class els_program;
   function void release_before(longint unsigned position);
     while (released < position) begin
       if (ops.exists(released)) ops.delete(released);
+      if (producers.exists(released)) producers.delete(released);
       released++;
     end
   endfunction
 
-  function void add(els_op op);
+  function void add(els_op op, els_producers sources = null);
     scripted = 1'b1;
     script.push_back(op);
+    script_producers.push_back(sources);
+  endfunction
+
+  // Positions of the producers of an operation's address or store data
+  function void producers_of(longint unsigned position, bit data, ref longint unsigned found[$]);
+    found.delete();
+    if (!producers.exists(position)) return;
+    if (data) begin
+      foreach (producers[position].data[i]) found.push_back(position - producers[position].data[i]);
+    end else begin
+      foreach (producers[position].address[i]) begin
+        found.push_back(position - producers[position].address[i]);
+      end
+    end
   endfunction
 
   function bit drained();

@@ -13,7 +13,9 @@ function automatic bit directed_test(string name);
     "model_kill_after_replay", "model_search_bypass", "model_l3_search", "model_forward_drain",
     "loss_timing", "fence_between_loads",
     "younger_load_amo", "sc_reservation", "io_order", "measure_loss",
-    "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds": return 1'b1;
+    "hold_agent", "counter_carry", "park_neighbours", "barrier_kinds", "limit_in_flight",
+    "program_shared":
+    return 1'b1;
     default: return reset_case(name) || coverage_case(name) || corner_case(name) || proof_case(name);
   endcase
 endfunction
@@ -54,6 +56,12 @@ function automatic void directed_knobs(string name);
     end
     // the case sets the kill cycle of each replay itself
     "model_kill_after_replay": knobs.replay_delay_max = 1000;
+    // a reference program on the default traffic, beside a writing hart
+    "program_shared": begin
+      knobs                  = new();
+      active_harts           = 2;
+      knobs.sc_fail_permille = 0;
+    end
     "throughput": begin
       knobs.store_permille      = 400;
       knobs.fence_permille      = 0;
@@ -70,6 +78,17 @@ function automatic void directed_knobs(string name);
 endfunction
 
 function automatic void configure_cores(string name);
+  // A flush or an eviction between an LR and its SC fails the SC, and the
+  // trace of the reference simulator cannot follow the retry
+  if (name == "program" && $test$plusargs("keep_reservations")) begin
+    knobs.interrupt_permille = 0;
+    knobs.evict_permille     = 0;
+  end
+  if (name == "program_shared") begin
+    core[0].source.scripted = 1'b1;
+    core[1].source.scripted = 1'b1;
+    return;
+  end
   if (!directed_test(name) || name == "queue_wrap") return;
   core[0].random_issue = (name == "throughput");
   core[0].random_kills = 1'b0;
@@ -834,6 +853,90 @@ task automatic test_flush_atomic();
   require(core[0].flushes >= 10, $sformatf("only %0d flushes", core[0].flushes));
 endtask
 
+// ============================================================================
+// Commit limit while a line-loss check is in flight
+// ============================================================================
+// Load B of line X performs past an open fence whose older load A of line Y
+// performs late. A loss of X comes 0 to 5 cycles after A enters L1, so the
+// fence performs before, in or after the loss cycle and each stage of the
+// check holds the only clamp on B in one of the offsets. The core commits
+// at the first cycle the limit allows, so a limit that passes B in any cycle
+// between the loss and the kill that answers B's replay lets B commit, and
+// the replay then names a load that has left the ROB.
+localparam int unsigned LIMIT_OFFSETS = 6;
+
+task automatic test_limit_in_flight();
+  int unsigned ordering_before = core[0].replays_ordering;
+  for (int round = 0; round < 2 * LIMIT_OFFSETS; round++) begin
+    int unsigned     offset = round % LIMIT_OFFSETS;
+    bit [3:0]        sets = (round < LIMIT_OFFSETS) ? FENCE_R : (FENCE_R | FENCE_W);
+    longint unsigned older_position;
+    longint unsigned younger_position;
+    older_position = add(new_load(private_address(10, 8), 8));
+    void'(add(core[0].source.make_fence(sets, sets)));
+    younger_position = add(new_load(private_address(11, 16), 8));
+    wait_dispatched(younger_position);
+    issue_load(younger_position, 0);
+    tick();
+    wait_written_back(younger_position);
+    tick(2);
+    issue_load(older_position, LOAD_PIPES - 1);
+    tick(offset);
+    memory.side[0].loss_queue.push_back(els_line(private_address(11, 16)));
+    tick(12);
+    finish_case();
+  end
+  $display("MEASURE limit in flight: %0d ordering replays in %0d rounds",
+           core[0].replays_ordering - ordering_before, 2 * LIMIT_OFFSETS);
+  require(core[0].replays_ordering - ordering_before >= 2,
+          $sformatf("only %0d ordering replays, the losses never met an open fence",
+                    core[0].replays_ordering - ordering_before));
+endtask
+
+// ============================================================================
+// Reference program beside a hart that writes its lines
+// ============================================================================
+// Hart 0 runs a program trace whose nodes fill one line each of a pool, and
+// hart 1 stores into the first two doublewords of random pool lines until
+// hart 0 is done. Those words are read by the program but never hold its
+// pointers, so every other load keeps the reference simulator's value while
+// the stores take the lines from hart 0 in the middle of its chains.
+localparam longint unsigned SHARED_POOL       = 64'h0002_8000;
+localparam int unsigned     SHARED_POOL_LINES = 64;
+localparam int unsigned     WRITER_BATCH      = 32;
+
+task automatic test_program_shared();
+  els_trace_program trace;
+  string            path;
+  int unsigned      writes = 0;
+  int unsigned      ordering_before = core[0].replays_ordering;
+
+  if (!$value$plusargs("program=%s", path)) path = "";
+  trace = new(path);
+  if (!trace.read()) return;
+  trace.preload(memory.memory);
+  trace.feed(core[0].source);
+
+  while (!core[0].idle() && els_cycle < cycle_limit) begin
+    if (core[1].source.script.size() < WRITER_BATCH) begin
+      for (int i = 0; i < WRITER_BATCH; i++) begin
+        longint unsigned address = SHARED_POOL + LINE_BYTES * random.below(SHARED_POOL_LINES) +
+                                   8 * random.below(2);
+        int unsigned     size = random.chance(500) ? 8 : 4;
+        if (size == 4) address += 4 * random.below(2);
+        core[1].source.add(core[1].source.make_store(address, size));
+        writes++;
+      end
+    end
+    tick();
+  end
+  quiesce(CASE_TIMEOUT);
+  trace.check(core[0], memory.memory);
+  $display("MEASURE program beside a writer: %0d stores queued on hart 1, %0d ordering replays on hart 0",
+           writes, core[0].replays_ordering - ordering_before);
+  require(trace.loads_foreign != 0, "no load of the program read a word the writer changed");
+endtask
+
 `include "els_tb_model_cases.svh"
 `include "els_tb_atomic_cases.svh"
 `include "els_tb_mutant_cases.svh"
@@ -879,6 +982,8 @@ task automatic run_directed(string name);
     "counter_carry":           fork test_counter_carry(); join
     "park_neighbours":         fork test_park_neighbours(); join
     "barrier_kinds":           fork test_barrier_kinds(); join
+    "limit_in_flight":         fork test_limit_in_flight(); join
+    "program_shared":          fork test_program_shared(); join
     default: begin
       if (reset_case(name)) run_reset_case(name);
       else if (coverage_case(name)) run_coverage_case(name);
