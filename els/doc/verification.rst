@@ -20,11 +20,27 @@ every AMO, LR and SC. Expected values come from these models, written from
 ``doc/interface.rst``, and never from the design. One bound checker per
 unit (``dv/checkers/``) holds the concurrent assertions.
 
+The core model issues the operations in the ROB in random order. For a
+reference program it issues an address or store data only after every older
+load whose value reaches that register has written back, so a load whose
+address comes from an older load always waits for it, as in a core.
+``dv/programs/memory_trace.py`` follows these producers through the source
+registers of every committed instruction of the reference simulator's log
+and writes them into the trace, keeping the youngest eight per register.
+Random traffic names no producers.
+
+The perform-window checker also checks every successful SC against the
+last committed LR of its hart: the SC must be on the LR's line, and no other
+hart or agent may have written that line between the LR's read and the SC's
+write. The memory model applies the writes of one cycle hart by hart and
+those of outside agents last, which orders a write in the LR's own cycle.
+
 Directed cases run on hart 0 with a quiet memory side. A test is selected
 with ``+test=NAME`` and runs for ``+cycles=N`` cycles or, for the litmus
 tests, ``+iterations=N`` iterations. The lines of
 ``dv/tests/regression.list`` give the build, test, seed and length of every
-run.
+run in CI. Longer runs are in ``dv/tests/regress.list``, which ``make
+regress`` runs outside CI.
 
 2. Tests
 ========
@@ -52,19 +68,23 @@ Store address        ``store_halves``, ``store_tlb_miss``,                    da
 Kill                 ``kill_stages``, ``flush_atomic``                        kill, inclusive kill and flush at each pipe stage and before each
                                                                               sequencer acceptance
 Ordering             ``fence_between_loads``, ``barrier_kinds``,              fences and barriers between loads of one and two lines, line loss
-                     ``loss_timing``, ``model_*``                             in each load stage, and the counterexamples of the ordering
-                                                                              models
+                     ``loss_timing``, ``limit_in_flight``, ``model_*``        in each load stage, a loss in each cycle around the performing of
+                                                                              an open fence with commits at the first cycle the limit allows,
+                                                                              and the counterexamples of the ordering models
 Atomics and I/O      ``atomics``, ``younger_load_amo``, ``sc_reservation``,   every AMO at both sizes, loads to an AMO's word, SC after a lost
                      ``io_order``, ``fence_io``, ``hold_agent``,              or missed reservation, I/O order with FENCE o,i, and faults on
                      ``nonspec_fault``, ``nonspec_fault_random``              the non-speculative port
 Registers            ``control_fields``, ``counter_carry``                    speculation and forwarding off, counter carries
 Measurements         ``measure_latency``, ``measure_loss``                    the latencies of the interface specification, section 4.5
-Programs             ``program``                                              committed load values of four programs against the reference
-                                                                              simulator's trace
+Programs             ``program``, ``program_shared``                          committed load values of the reference programs against the
+                                                                              reference simulator's trace; in ``make regress`` also LR/SC
+                                                                              loops, and pointer chains beside a second hart that writes the
+                                                                              other words of their lines, whose loads of those words are left
+                                                                              to the perform-window checker
 Litmus               ``litmus_mp``, ``litmus_sb``, ``litmus_lb``,             every outcome against the allowed set of RVWMO, with and without
                      ``litmus_corr``, ``litmus_cowr``, ``litmus_2plus2w``,    fences, and atomic counters across all harts
                      ``litmus_iriw``, ``litmus_counters``
-Corner cases         ``corner_*``                                             the cover points that the tests above leave open (section 3)
+Corner cases         ``corner_*``, ``wake_bound``                             the cover points that the tests above leave open (section 3)
 ==================== ======================================================== ==================================================================
 
 3. Cover points
@@ -305,6 +325,17 @@ regression.
    * - ``c_iriw_unfenced_xA_yB_yC_xD_small``
      - IRIW without fences, all 16 outcomes
      - ``litmus_iriw``
+
+The load-queue checker holds two more points per entry, which ``make
+coverage`` reports without failing on them. ``c_wake_replays`` is a woken
+load that enters L1 ``LOAD_QUEUE_ENTRIES`` + 2 cycles after its wake, behind
+every older load and no sequencer result, and ``c_wake_bound`` one that
+enters at the bound of ``LOAD_QUEUE_ENTRIES`` + 3 cycles, behind a sequencer
+result as well. ``wake_bound`` hits both on its youngest load. It fills the
+load queue with loads of one page and holds the page's TLB refill until all
+of them have parked on it. In its second round the oldest is an LR, which
+after its reissue goes to the sequencer, and whose result takes the slot
+once more.
 
 4. Outcomes and rules without a point
 =====================================
