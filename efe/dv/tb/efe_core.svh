@@ -205,8 +205,10 @@ class efe_core;
   endfunction
 
   function efe_record get_record(longint unsigned index);
+    int position;
     while (record_base + records.size() <= index) void'(step_model());
-    return records[int'(index - record_base)];
+    position = int'(index - record_base);
+    return records[position];
   endfunction
 
   // Records older than the commit point are not read again
@@ -334,8 +336,8 @@ class efe_core;
     end
 
     if (seen != want) begin
-      efe_fail($sformatf("PC 0x%016h bits 0x%08h: micro-op\n    seen     0x%h\n    expected 0x%h",
-                         slot.pc, fetched.bits, seen, want));
+      efe_fail($sformatf("PC 0x%016h bits 0x%08h: micro-op fields (seen/expected)%s", slot.pc,
+                         fetched.bits, efe_uop_difference(seen, want)));
     end
     if (expected.exception == EXCEPTION_ILLEGAL) begin
       if (slot.branch) efe_fail($sformatf("PC 0x%016h: illegal micro-op with a branch record",

@@ -14,7 +14,7 @@ function automatic bit efe_load_image(string path);
   return 1'b1;
 endfunction
 
-function automatic bit efe_load_trace(string path, ref efe_trace_line trace[$]);
+function automatic bit efe_load_trace(string path, efe_core core);
   int            file;
   int            count;
   longint        pc;
@@ -26,7 +26,7 @@ function automatic bit efe_load_trace(string path, ref efe_trace_line trace[$]);
     efe_fail($sformatf("reference trace %s cannot be read", path));
     return 1'b0;
   end
-  trace.delete();
+  core.trace.delete();
   while (!$feof(file)) begin
     text = "";
     void'($fgets(text, file));
@@ -39,10 +39,10 @@ function automatic bit efe_load_trace(string path, ref efe_trace_line trace[$]);
     line      = new();
     line.pc   = pc_t'(pc);
     line.bits = bits;
-    trace.push_back(line);
+    core.trace.push_back(line);
   end
   $fclose(file);
-  return trace.size() != 0;
+  return core.trace.size() != 0;
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -70,6 +70,24 @@ class efe_assembler;
     word({20'(upper), rd, 7'h37});
   endfunction
 
+  function void andi(logic [4:0] rd, logic [4:0] rs1, int immediate);
+    word({12'(immediate), rs1, 3'b111, rd, 7'h13});
+  endfunction
+
+  function void csrw(logic [11:0] csr, logic [4:0] rs1);
+    word({csr, rs1, 3'b001, 5'd0, 7'h73});
+  endfunction
+
+  function void beq(logic [4:0] rs1, logic [4:0] rs2, pc_t target);
+    logic [12:0] offset;
+    offset = 13'(target - at);
+    word({offset[12], offset[10:5], rs2, rs1, 3'b000, offset[4:1], offset[11], 7'h63});
+  endfunction
+
+  function void c_addi(logic [4:0] rd, int immediate);
+    half({3'b000, 1'(immediate >> 5), rd, 5'(immediate), 2'b01});
+  endfunction
+
   function void c_nop();
     half(16'h0001);
   endfunction
@@ -93,10 +111,15 @@ class efe_assembler;
 endclass
 
 // Register numbers
+localparam logic [4:0] REG_RA  = 5'd1;
+localparam logic [4:0] REG_T0  = 5'd5;
 localparam logic [4:0] REG_S1  = 5'd9;
 localparam logic [4:0] REG_A0  = 5'd10;
 localparam logic [4:0] REG_A1  = 5'd11;
 localparam logic [4:0] REG_A2  = 5'd12;
+localparam logic [4:0] REG_A3  = 5'd13;
+
+localparam int TRIP_UPPER = 16;
 
 // Entry that loads the trip count and jumps to the loop
 function automatic pc_t efe_build_prologue(efe_assembler assembler, pc_t at, pc_t loop,
@@ -142,4 +165,43 @@ function automatic void efe_build_straight(efe_assembler assembler, pc_t base, i
   assembler.addi(REG_S1, REG_S1, -1);
   assembler.bne(REG_S1, 5'd0, base);
   assembler.jal(5'd0, assembler.at);
+endfunction
+
+// Loop with a call, a data-dependent branch and mixed lengths, and a
+// machine-mode handler that returns to the interrupted instruction
+function automatic pc_t efe_build_interrupt_loop(efe_assembler assembler, pc_t base);
+  pc_t handler;
+  pc_t loop;
+  pc_t skip;
+  pc_t function_start;
+  handler        = base + 64'h100;
+  loop           = base + 64'h200;
+  skip           = loop + 64'd18;
+  function_start = base + 64'h300;
+
+  assembler.at = base;
+  assembler.lui(REG_T0, int'(handler >> 12));
+  assembler.addi(REG_T0, REG_T0, int'(handler & 64'hFFF));
+  assembler.csrw(12'h305, REG_T0);
+  assembler.lui(REG_S1, TRIP_UPPER);
+  assembler.jal(5'd0, loop);
+
+  assembler.at = handler;
+  assembler.word(32'h3020_0073);
+
+  assembler.at = loop;
+  assembler.addi(REG_A0, REG_A0, 1);
+  assembler.andi(REG_A1, REG_A0, 3);
+  assembler.beq(REG_A1, 5'd0, skip);
+  assembler.c_addi(REG_A2, 1);
+  assembler.jal(REG_RA, function_start);
+  if (assembler.at != skip) efe_fail("interrupt loop laid out wrongly");
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, loop);
+  assembler.jal(5'd0, assembler.at);
+
+  assembler.at = function_start;
+  assembler.c_addi(REG_A3, 1);
+  assembler.word(32'h0000_8067);
+  return base;
 endfunction

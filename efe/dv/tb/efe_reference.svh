@@ -217,6 +217,55 @@ function automatic efe_expected efe_expect(efe_fetched fetched);
   return expected;
 endfunction
 
+// Fields that differ, for the failure message
+function automatic string efe_uop_difference(uop_t seen, uop_t want);
+  string text = "";
+  if (seen.unit != want.unit) text = {text, $sformatf(" unit %0d/%0d", seen.unit, want.unit)};
+  if (seen.op != want.op) text = {text, $sformatf(" op %0d/%0d", seen.op, want.op)};
+  if (seen.word != want.word) text = {text, $sformatf(" word %0d/%0d", seen.word, want.word)};
+  if (seen.size != want.size) text = {text, $sformatf(" size %0d/%0d", seen.size, want.size)};
+  if (seen.unsigned_op != want.unsigned_op) begin
+    text = {text, $sformatf(" unsigned %0d/%0d", seen.unsigned_op, want.unsigned_op)};
+  end
+  if (seen.double_op != want.double_op) begin
+    text = {text, $sformatf(" double %0d/%0d", seen.double_op, want.double_op)};
+  end
+  if (seen.rounding != want.rounding) begin
+    text = {text, $sformatf(" rounding %0d/%0d", seen.rounding, want.rounding)};
+  end
+  if (seen.ordering != want.ordering) begin
+    text = {text, $sformatf(" ordering %0d/%0d", seen.ordering, want.ordering)};
+  end
+  if (seen.destination != want.destination) begin
+    text = {text, $sformatf(" destination 0x%0h/0x%0h", seen.destination, want.destination)};
+  end
+  if (seen.source1 != want.source1) begin
+    text = {text, $sformatf(" source1 0x%0h/0x%0h", seen.source1, want.source1)};
+  end
+  if (seen.source2 != want.source2) begin
+    text = {text, $sformatf(" source2 0x%0h/0x%0h", seen.source2, want.source2)};
+  end
+  if (seen.source3 != want.source3) begin
+    text = {text, $sformatf(" source3 0x%0h/0x%0h", seen.source3, want.source3)};
+  end
+  if (seen.use_immediate != want.use_immediate) begin
+    text = {text, $sformatf(" use_immediate %0d/%0d", seen.use_immediate, want.use_immediate)};
+  end
+  if (seen.immediate != want.immediate) begin
+    text = {text, $sformatf(" immediate 0x%0h/0x%0h", seen.immediate, want.immediate)};
+  end
+  if (seen.branch_kind != want.branch_kind) begin
+    text = {text, $sformatf(" kind %0d/%0d", seen.branch_kind, want.branch_kind)};
+  end
+  if (seen.compressed != want.compressed) begin
+    text = {text, $sformatf(" compressed %0d/%0d", seen.compressed, want.compressed)};
+  end
+  if (seen.offset != want.offset) begin
+    text = {text, $sformatf(" offset %0d/%0d", seen.offset, want.offset)};
+  end
+  return text;
+endfunction
+
 // ----------------------------------------------------------------------------
 // Next PC that a delivered micro-op's prediction implies
 // ----------------------------------------------------------------------------

@@ -10,7 +10,7 @@ task automatic release_reset();
   repeat (random.range(2, 6)) @(posedge clk_i);
   #(reset_delay());
   rst_ni = 1'b1;
-  wait (accepting());
+  while (!accepting()) @(posedge clk_i);
   @(posedge clk_i);
 endtask
 
@@ -26,7 +26,7 @@ function automatic bit load_program();
     return 1'b0;
   end
   if (!efe_load_image(path)) return 1'b0;
-  core.trace_loaded = efe_load_trace({program_dir, "/", program_name, ".trace"}, core.trace);
+  core.trace_loaded = efe_load_trace({program_dir, "/", program_name, ".trace"}, core);
   if (!core.trace_loaded) return 1'b0;
   core.text_low  = pc_t'(efe_iss_entry()) & ~64'hFFFF;
   core.text_high = core.text_low + 64'h1_0000;
@@ -37,7 +37,7 @@ endfunction
 
 task automatic check_control_reset();
   csr.read(CSR_CONTROL);
-  wait (csr.idle());
+  while (!csr.idle()) @(posedge clk_i);
   @(posedge clk_i);
   if (!csr.data.exists(CSR_CONTROL)) efe_fail("CONTROL not read");
   else if (csr.data[CSR_CONTROL] != 64'(CONTROL_ALL)) begin
@@ -73,7 +73,7 @@ task automatic run_program();
     end
     if (knobs.reset_permille != 0 && random.chance(knobs.reset_permille)) begin
       assert_reset(random.range(1, 5));
-      wait (accepting());
+      while (!accepting()) @(posedge clk_i);
       core.last_commit_cycle = efe_cycle;
     end
   end
@@ -98,13 +98,12 @@ localparam pc_t CHAIN_LOOP    = 64'h1_0400;
 localparam pc_t STRAIGHT_LOOP = 64'h1_1000;
 localparam int  CHAIN_BLOCKS  = 4;
 localparam int  STRAIGHT_WINDOWS = 64;
-localparam int  TRIP_UPPER    = 16;
 
 task automatic start_phase(pc_t loop, int index, logic [5:0] control);
   pc_t entry;
   entry = efe_build_prologue(assembler, PROLOGUE_BASE + 64'(16 * index), loop, TRIP_UPPER);
   csr.write(CSR_CONTROL, 64'(control));
-  wait (csr.idle());
+  while (!csr.idle()) @(posedge clk_i);
   wait_cycles(2);
   void'(efe_iss_reset(longint'(entry), 3));
   core.restart_program();
@@ -229,6 +228,32 @@ task automatic measure();
 endtask
 
 // ----------------------------------------------------------------------------
+// Interrupts on a built loop
+// ----------------------------------------------------------------------------
+task automatic interrupts();
+  pc_t entry;
+  efe_iss_clear_memory();
+  entry = efe_build_interrupt_loop(assembler, 64'h1_2000);
+  core.text_low           = 64'h1_0000;
+  core.text_high          = 64'h2_0000;
+  core.trace_loaded       = 1'b0;
+  core.interrupts_allowed = 1'b1;
+  knobs.interrupt_permille = 8;
+  void'(efe_iss_reset(longint'(entry), 3));
+  core.restart_program();
+  program_loaded = 1'b1;
+  release_reset();
+  while (efe_cycle < cycle_limit && efe_failures == 0) begin
+    @(posedge clk_i);
+    if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
+      efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
+      break;
+    end
+  end
+  if (core.interrupts == 0) efe_fail("no interrupt was taken");
+endtask
+
+// ----------------------------------------------------------------------------
 // Selection and report
 // ----------------------------------------------------------------------------
 task automatic run_test();
@@ -243,6 +268,7 @@ task automatic run_test();
       run_program();
     end
     "measure": measure();
+    "interrupt": interrupts();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

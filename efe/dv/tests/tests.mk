@@ -21,7 +21,8 @@ TB_SOURCES          = $(foreach build,$(BUILDS), \
 # Verilator runs the same testbench on request, for coverage and as a
 # second simulator.
 TB_VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-style \
-                        --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+                        --x-assign unique --x-initial unique --no-sched-zero-delay \
+                        --build-jobs $(JOBS) \
                         -CFLAGS -O1 -LDFLAGS -lm \
                         --top-module {top} -Mdir {dir} -o simulation {sources}
 TB_VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} +verilator+rand+reset+2 \

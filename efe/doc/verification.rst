@@ -1,0 +1,214 @@
+.. ===========================================================================
+.. verification.rst : top-level testbench, tests and cover points
+.. ===========================================================================
+
+=================================
+Eindhoven-FE verification plan
+=================================
+
+1. Testbench
+============
+
+The top-level testbench (``efe_tb``) drives ``efe_top`` of one build from a
+behavioral core on the rename, redirect, flush and commit ports, a memory
+side on the fetch, cancel and prefetch ports, and a driver on the register
+port. Inputs are driven and outputs sampled at the falling clock edge. The
+simulator starts the front end from a random state, and the reset input
+falls and rises between clock edges. Every expected value comes from the
+instruction-set model and the reference decoder of ``dv/ref``, which were
+written from the ISA manual and the interface specification, never from the
+RTL. The table lists the parts.
+
+=================== ======================= ===============================================
+Part                File                    Job
+=================== ======================= ===============================================
+Top                 ``dv/tb/efe_tb.sv``     clock, reset, cycle step, test selection
+Behavioral core     ``efe_core.svh``        takes groups, runs the model on the correct
+                                            path, resolves, redirects, commits, flushes
+Memory side         ``efe_memory.svh``      hits and misses, in-order answers, epochs,
+                                            cancel, faults, prefetch hints
+Reference           ``efe_reference.svh``   instruction bytes as fetch sees them, expected
+                                            micro-op, control-transfer kinds and targets
+Programs            ``efe_program.svh``     images, reference traces, loops built in memory
+Register driver     ``efe_csr_driver.svh``  register writes and reads
+Tests               ``efe_tb_tests.svh``    test sequences and target measurements
+=================== ======================= ===============================================
+
+1.1 Behavioral core
+-------------------
+
+The core takes the presented group whenever it is ready, which it is not in a
+random share of cycles or when its window of 256 micro-ops is full. It keeps
+every delivered micro-op until it commits or is killed. While the delivered
+stream is on the correct path, each micro-op is matched to the next step of
+the instruction-set model. The model runs only along the correct path and
+keeps its steps, so a refetch or a flush replays them without running the
+model again.
+
+Each control transfer resolves after 1 to 12 cycles, and a random share
+after up to 80 more. A correct-path transfer resolves to the model's
+outcome. A wrong-path transfer resolves to its prediction or, in a random
+share, to the other direction or to another target (code, an address outside
+memory, or a non-canonical address). In every cycle the oldest transfer
+whose outcome differs from the path that the front end follows is redirected,
+as Eindhoven-BRU does. An early recovery flips the direction (or replaces the
+target) of an unresolved conditional or indirect transfer before it resolves,
+and its resolution then sends the second redirect when the flip was wrong.
+A refetch names a delivered micro-op that is no control transfer, with
+inclusive set.
+
+Commits come in order at a random rate of up to 8 per cycle and stop at an
+unresolved transfer. A trap, a fetch fault or an interrupt at the head of the
+window is flushed to its handler with the model's new privilege mode. MRET,
+SRET, FENCE.I, SFENCE.VMA and a write of satp commit and then flush to the
+next instruction, the last three with invalidate. A quiet flush to the next
+instruction, with invalidate in a random share, can come at any commit
+point. A redirect is sent beside a random share of flushes and must be
+ignored.
+
+1.2 Memory side
+---------------
+
+The memory side takes a request when its ready input is high, which it is not
+in 10 % of cycles. A request hits in 75 % of cases and is answered in its own
+cycle, and misses otherwise with 2 to 30 cycles of latency. Answers keep
+request order. The bytes and faults come from the model's memory and its
+translation under the request's privilege mode, and a request with the
+non-canonical flag gets a page fault. A cancel drops every unanswered request
+of another epoch, either before or after the answer of its own cycle.
+
+2. Checks
+=========
+
+Every test runs the checks in the table. A check that fails calls the test
+failed, and the test ends 20 cycles later.
+
+============================== ===================================================================
+Check                          Rule
+============================== ===================================================================
+Group shape                    valid slots from slot 0 without a gap
+Held group                     unchanged while rename is not ready and nothing was killed
+Kill                           in the cycle after a redirect or flush, slot 0 is empty or holds
+                               the restart PC
+Predicted path                 each taken micro-op's PC is the next PC that the previous one's
+                               prediction implies (taken target, else PC + 2 or 4), or the
+                               restart PC after a redirect or flush, so nothing is lost,
+                               repeated or delivered from a killed path
+Fetch fault                    nothing is delivered after a fetch-fault micro-op until the next
+                               redirect or flush
+FTQ order                      a micro-op's FTQ pointer is that of the previous surviving one or
+                               younger
+Fields                         the whole ``uop_t`` equals the reference decoder's for the bytes
+                               at the PC under the current privilege mode, exception and
+                               exception value included; a fetch-fault micro-op is zero except
+                               ``compressed`` and ``offset``
+Branch record                  ``branch`` set exactly for control transfers; record PC, kind,
+                               compressed and history pointer; taken for jumps, calls and
+                               returns; fall-through target when not taken; the real target of
+                               a taken direct transfer; underflow only on returns
+Correct path                   PC and bits of every correct-path micro-op equal the model's
+Commit                         committed steps are consecutive, and their PCs and bits equal the
+                               reference simulator's commit trace; the program ends with exit
+                               status 0 and the whole trace committed
+Fetch request                  window aligned, non-canonical flag right, legal privilege
+Prefetch                       line aligned
+Reset                          no group, request, cancel or prefetch and register port not
+                               ready in reset and for two edges after it; ``CONTROL`` reads
+                               0x3F after reset
+Register port                  ready in every cycle after reset, read data in the next cycle
+Watchdog                       a commit at least every 5,000 cycles
+============================== ===================================================================
+
+3. Tests
+========
+
+The tests are named lines in ``dv/tests/regression.list``, which make test
+runs on both builds. The table lists them.
+
+============= =========================================================================
+Test          Stimulus
+============= =========================================================================
+``random``    a random program of the reference generator (16- and 32-bit instructions,
+              every kind of control transfer), default rates
+``program``   a compiled program (recursion, jump table, pointer chasing, loop nest
+              across windows, privilege modes, Sv39 translation), default rates
+``storm``     as random, with early recoveries, refetches, quiet flushes and
+              invalidates several times as often and more misses
+``reset``     as random, with resets of 1 to 5 cycles in mid-traffic; after each the
+              core flushes to the next instruction to commit
+``interrupt`` a built loop with a call, a data-dependent branch and mixed lengths,
+              with interrupts taken before random correct-path instructions and
+              returned from by MRET
+``measure``   the target measurements of section 4 on built loops
+============= =========================================================================
+
+Long runs of every random program under three seeds, with their storm and
+reset variants, storms over the compiled programs and more interrupt seeds,
+are in ``dv/tests/regress.list`` and run with make regress.
+
+4. Target measurements
+======================
+
+The ``measure`` test builds its loops in the model's memory and runs them with
+rename always ready, commits at full rate (so training runs), every fetch
+answered in its request cycle and no random redirect. It prints each figure
+as ``figure: NAME: VALUE (target TARGET)`` and fails when a target is missed.
+The table lists how each is measured.
+
+=================================================== =========================================
+Figure                                              Measurement
+=================================================== =========================================
+Cycles lost per taken branch, next-block predictor  one-block loop of three instructions,
+                                                    after 6,000 cycles of training, 1,000
+                                                    cycles counted
+Cycles lost per override                            same loop with ``NEXT_BLOCK_ENABLE`` off
+Redirect to first micro-op, micro-op cache hit      refetch of the loop's first instruction,
+                                                    eight samples, cycles from the redirect to
+                                                    the first valid slot
+Redirect to first micro-op, micro-op cache miss     same with ``UOP_CACHE_ENABLE`` off
+Same, first instruction straddling                  loop whose first instruction starts in
+                                                    the last half-word of a window
+Stream path lines per cycle                         four full-line blocks joined by taken
+                                                    jumps
+Output micro-ops per cycle                          same loop
+Build path windows and micro-ops per cycle          64 windows of 32-bit instructions with
+                                                    the micro-op cache off
+=================================================== =========================================
+
+The clock target is met or missed in synthesis, not here.
+
+5. Cover points
+===============
+
+Each run prints its cover counts as ``cover:`` lines. The table lists them.
+
+=============================== ===========================================================
+Cover point                     Counted
+=============================== ===========================================================
+Wrong-path micro-ops            delivered after a divergence and killed
+Mispredicts                     redirects at resolution
+Early recoveries                redirects before resolution
+Second redirects                resolutions that undo an early recovery
+Refetches                       inclusive redirects
+Trap and interrupt flushes      flushes to a handler
+Flushes after commit            MRET, SRET, FENCE.I, SFENCE.VMA, satp
+Quiet flushes, invalidates      flushes to the next instruction, with invalidate
+Redirects beside a flush        meeting rule of flush and core redirect
+Resets                          resets in mid-traffic
+Fetch faults, illegal           micro-ops with an exception
+Compressed, straddling          16-bit micro-ops, 32-bit micro-ops in a window's last half-word
+Underflows                      returns predicted with the return stack empty
+Kinds                           conditional, jump, indirect, call, return
+Memory side                     requests, answers, faults, cancels, cancelled requests,
+                                prefetch hints
+=============================== ===========================================================
+
+6. Limits
+=========
+
+The testbench does not write code in memory, so self-modifying code before
+FENCE.I is not run; fields of wrong-path micro-ops are checked against the
+bytes in memory when they are delivered. The directed accuracy tests of the
+loop exit, call depth and indirect target and the unit testbench of the
+direction predictor are not written. A predicted return target is not
+checked against a return-stack model.
