@@ -268,14 +268,15 @@ The next-block predictor holds ``NEXT_BLOCK_ENTRIES`` entries in flops, each a
 valid bit, a tag ``s[N:1]`` with ``N`` = min(24, ``VA_BITS``-1), and a next
 PC. It is searched in P0 with the block's start, and the lowest valid entry
 whose tag matches gives the P0 choice for the next block. A miss chooses the
-end of the aligned window. Training of a committed block that is not
-truncated, with the predictor enabled:
+end of the aligned window. Training of a committed block, with the
+predictor enabled:
 
-* a block that ended taken writes its start's tag and its recorded next PC
-  into the entry that hit at prediction, or, after a miss, into the entry of
-  a round-robin pointer (zero after reset, advanced by each such write),
-  unless the entry that hit already held that next PC;
-* a block that did not end taken invalidates the entry that hit.
+* a block that is not truncated and ended taken writes its start's tag and
+  its recorded next PC into the entry that hit at prediction, or, after a
+  miss, into the entry of a round-robin pointer (zero after reset, advanced
+  by each such write), unless the entry that hit already held that next PC;
+* a block, truncated or not, with no taken transfer invalidates the entry
+  that hit.
 
 Reset clears every valid bit.
 

@@ -41,8 +41,6 @@ module efe_train
     end
   end
 
-  assign train_ftq_ready_o = !clearing_q;
-
   // ==========================================================================
   // Committed block
   // ==========================================================================
@@ -56,7 +54,7 @@ module efe_train
 
   assign entry     = ftq_train_entry_i;
   assign meta      = entry.meta;
-  assign trainable = entry.valid && !clearing_q && !entry.start.noncanonical;
+  assign trainable = entry.valid && train_ftq_ready_o && !entry.start.noncanonical;
   assign complete  = trainable && !entry.truncated;
 
   always_comb begin
@@ -147,13 +145,16 @@ module efe_train
     next_block_entry.valid  = ends_taken;
     next_block_entry.tag    = entry.start.address[NEXT_BLOCK_TAG_W:1];
     next_block_entry.target = entry.next;
-    if (complete && csr_config_i.next_block) begin
-      if (ends_taken && !meta.next_block_hit) begin
+    // A block cut short still clears an entry that predicted it taken
+    if (trainable && csr_config_i.next_block) begin
+      if (ends_taken && complete && !meta.next_block_hit) begin
         next_block_write    = 1'b1;
         next_block_allocate = 1'b1;
         next_block_index    = next_block_pointer_q;
-      end else if (meta.next_block_hit) begin
-        next_block_write = !ends_taken || (meta.next_block_target != entry.next);
+      end else if (ends_taken && complete) begin
+        next_block_write = (meta.next_block_target != entry.next);
+      end else if (!ends_taken) begin
+        next_block_write = meta.next_block_hit;
       end
     end
   end
@@ -227,5 +228,6 @@ module efe_train
 
   assign train_predict_update_o   = update_q;
   assign train_predict_clearing_o = clearing_q || update_q.direction.clear;
+  assign train_ftq_ready_o        = !train_predict_clearing_o;
 
 endmodule : efe_train
