@@ -225,6 +225,23 @@ in cycle ``c``-1, which hold every write made up to the end of cycle
 that cycle discards the read. The outputs hold while ``advance_i`` is low.
 An update presented in a cycle is written at its end.
 
+The table lists the fields of ``direction_update_t``. An update with
+``clear`` set writes bimodal row ``clear_row`` with counters of 1 and tagged
+row ``clear_row`` as all zeros, each only when the table has that row, and
+trains nothing.
+
+======================= ==================================================
+Field                   Meaning
+======================= ==================================================
+``valid``               train one committed block
+``tagged_enable``       tagged tables enabled at training
+``meta``                metadata stored with the block at prediction
+``outcome_valid[s]``    slot ``s`` is a conditional branch of the block
+``outcome_taken[s]``    its final direction
+``clear``               clear walk row
+``clear_row``           row number of the walk
+======================= ==================================================
+
 The metadata carries the bimodal index and both bimodal counters, each
 table's index and tag, the provider (0 for bimodal, ``t``+1 for table
 ``t``), the provider's counters (zero for a bimodal provider), each slot's
