@@ -505,10 +505,14 @@ module efe_ftq
   logic                                  prefetch_pending;
   logic                                  prefetch_new_line;
 
-  assign prefetch_pointer  = ftq_older(prefetch_q, deliver_q) ? deliver_q : prefetch_q;
-  assign prefetch_start    = block_q[prefetch_pointer.index].predicted_start;
-  assign prefetch_line     = prefetch_start.address[VA_BITS-1:LINE_SHIFT];
-  assign prefetch_pending  = (prefetch_pointer != tail_q) & ~prefetch_start.noncanonical;
+  assign prefetch_pointer = (ftq_distance(
+    train_q, prefetch_q
+  ) < ftq_distance(
+    train_q, deliver_q
+  )) ? deliver_q : prefetch_q;
+  assign prefetch_start = block_q[prefetch_pointer.index].predicted_start;
+  assign prefetch_line = prefetch_start.address[VA_BITS-1:LINE_SHIFT];
+  assign prefetch_pending = (prefetch_pointer != tail_q) & ~prefetch_start.noncanonical;
   assign prefetch_new_line = ~last_hint_valid_q | (prefetch_line != last_hint_line_q);
 
   always_comb begin
@@ -563,18 +567,19 @@ module efe_ftq
   assign check_state = state_q[queue_ftq_check_pointer_i.index];
 
   always_comb begin
-    ftq_queue_entry_o               = '0;
-    ftq_queue_entry_o.valid         = ftq_older(queue_ftq_check_pointer_i, tail_q);
-    ftq_queue_entry_o.start         = check_block.predicted_start;
-    ftq_queue_entry_o.slot          = check_block.slot;
-    ftq_queue_entry_o.taken         = check_block.taken;
-    ftq_queue_entry_o.taken_slot    = check_block.taken_slot;
-    ftq_queue_entry_o.target        = check_block.target;
+    ftq_queue_entry_o = '0;
+    ftq_queue_entry_o.valid = ftq_distance(train_q, queue_ftq_check_pointer_i) <
+      ftq_distance(train_q, tail_q);
+    ftq_queue_entry_o.start = check_block.predicted_start;
+    ftq_queue_entry_o.slot = check_block.slot;
+    ftq_queue_entry_o.taken = check_block.taken;
+    ftq_queue_entry_o.taken_slot = check_block.taken_slot;
+    ftq_queue_entry_o.target = check_block.target;
     ftq_queue_entry_o.ras_underflow = check_block.ras_underflow;
-    ftq_queue_entry_o.record_fold   = check_state.record_fold;
-    ftq_queue_entry_o.path_history  = check_state.path_history;
-    ftq_queue_entry_o.ras_pointer   = check_state.ras_pointer;
-    ftq_queue_entry_o.ras_top       = check_state.ras_top;
+    ftq_queue_entry_o.record_fold = check_state.record_fold;
+    ftq_queue_entry_o.path_history = check_state.path_history;
+    ftq_queue_entry_o.ras_pointer = check_state.ras_pointer;
+    ftq_queue_entry_o.ras_top = check_state.ras_top;
   end
 
   // ==========================================================================

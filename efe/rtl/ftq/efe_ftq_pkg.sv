@@ -174,6 +174,11 @@ package efe_ftq_pkg;
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
+  // Entries from one FTQ pointer to another, wrap bit included
+  function automatic logic [FTQ_INDEX_W:0] ftq_distance(ftq_pointer_t from, ftq_pointer_t to);
+    return {to.wrap, to.index} - {from.wrap, from.index};
+  endfunction
+
   // Base of the aligned window holding a PC
   function automatic vpc_t vpc_window_base(vpc_t pc);
     vpc_t result;
