@@ -205,10 +205,15 @@ module efe_fetch
   // ==========================================================================
   // Answers
   // ==========================================================================
+  // The answer comes late in its cycle, so its bytes are written on the
+  // valid and a registered count alone. An answer of an old epoch only
+  // writes an entry that is still waiting for its own answer.
+  logic answer_pending_q;
+  logic answer_write;
   logic answer_take;
 
-  assign answer_take = memory_fetch_answer_i.valid & (memory_fetch_answer_i.epoch == epoch_q) &
-                       (unanswered_q != '0) & ~kill;
+  assign answer_write = memory_fetch_answer_i.valid & answer_pending_q;
+  assign answer_take  = answer_write & (memory_fetch_answer_i.epoch == epoch_q) & ~kill;
 
   // ==========================================================================
   // F2: boundary finding
@@ -350,21 +355,28 @@ module efe_fetch
     end
   end
 
+  buffer_count_t unanswered_next;
+
+  assign unanswered_next = unanswered_q + buffer_count_t'(request_load) -
+                           buffer_count_t'(answer_take);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answered_q   <= '0;
-      allocate_q   <= '0;
-      answer_q     <= '0;
-      head_q       <= '0;
-      count_q      <= '0;
-      unanswered_q <= '0;
+      answered_q       <= '0;
+      allocate_q       <= '0;
+      answer_q         <= '0;
+      head_q           <= '0;
+      count_q          <= '0;
+      unanswered_q     <= '0;
+      answer_pending_q <= 1'b0;
     end else if (kill) begin
-      answered_q   <= '0;
-      allocate_q   <= '0;
-      answer_q     <= '0;
-      head_q       <= '0;
-      count_q      <= '0;
-      unanswered_q <= '0;
+      answered_q       <= '0;
+      allocate_q       <= '0;
+      answer_q         <= '0;
+      head_q           <= '0;
+      count_q          <= '0;
+      unanswered_q     <= '0;
+      answer_pending_q <= 1'b0;
     end else begin
       if (request_load) begin
         allocate_q <= allocate_q + 1'b1;
@@ -380,8 +392,9 @@ module efe_fetch
       if (pop_following) begin
         answered_q[next_index] <= 1'b0;
       end
-      count_q      <= count_q + buffer_count_t'(request_load) - pop_count;
-      unanswered_q <= unanswered_q + buffer_count_t'(request_load) - buffer_count_t'(answer_take);
+      count_q          <= count_q + buffer_count_t'(request_load) - pop_count;
+      unanswered_q     <= unanswered_next;
+      answer_pending_q <= (unanswered_next != '0);
     end
   end
 
@@ -389,7 +402,7 @@ module efe_fetch
     if (request_load) begin
       tag_q[allocate_q] <= request_tag;
     end
-    if (answer_take) begin
+    if (answer_write) begin
       data_q[answer_q]  <= memory_fetch_answer_i.data;
       fault_q[answer_q] <= memory_fetch_answer_i.fault;
     end
