@@ -1,0 +1,229 @@
+// ============================================================================
+// efe_fetch_checker.sv : fetch unit assertions
+// ============================================================================
+
+module efe_fetch_checker
+  import efe_config_pkg::*;
+  import efe_pkg::*;
+  import efe_fetch_pkg::*;
+(
+  input logic                                clk_i,
+  input logic                                rst_ni,
+  input block_handout_t                      ftq_fetch_block_i,
+  input logic                                fetch_ftq_ready_o,
+  input logic                                fetch_ftq_straddle_valid_o,
+  input kill_t                               ftq_kill_i,
+  input fetch_request_t                      fetch_memory_request_o,
+  input logic                                memory_fetch_ready_i,
+  input fetch_answer_t                       memory_fetch_answer_i,
+  input fetch_cancel_t                       fetch_memory_cancel_o,
+  input prefetch_t                           fetch_memory_prefetch_o,
+  input logic                                memory_fetch_prefetch_ready_i,
+  input csr_config_t                         csr_config_i,
+  input aligned_chunk_t                      fetch_decode_chunk_o,
+  input logic                                queue_build_hold_i,
+  input epoch_t                              epoch_q,
+  input logic           [BUFFER_COUNT_W-1:0] count_q,
+  input logic           [BUFFER_COUNT_W-1:0] unanswered_q,
+  input logic                                request_load,
+  input logic                                answer_take,
+  input logic                                stopped_q,
+  input boundary_pass_t                      pass_f2,
+  input logic                                pass_load_f2,
+  input logic                                moved_f2,
+  input logic                                pop_following,
+  input window_tag_t                         current_tag,
+  input window_tag_t                         following_tag
+);
+
+  default clocking checker_clock @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic kill;
+  assign kill = ftq_kill_i.valid;
+
+  // ==========================================================================
+  // Handout port
+  // ==========================================================================
+  no_handout_in_kill :
+  assert property (fetch_ftq_ready_o |-> !kill)
+  else $error("block taken in a kill cycle");
+
+  no_handout_when_stopped :
+  assert property (stopped_q |-> !fetch_ftq_ready_o && !request_load)
+  else $error("fetch goes on after a fault");
+
+  handout_start_admitted :
+  assert property (ftq_fetch_block_i.valid && fetch_ftq_ready_o |->
+                   ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] <= ftq_fetch_block_i.end_offset)
+  else $error("block handed over with its start past its last admitted offset");
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  request_held :
+  assert property (fetch_memory_request_o.valid && !memory_fetch_ready_i && !kill |=>
+                   fetch_memory_request_o.valid && $stable(
+    fetch_memory_request_o
+  ))
+  else $error("request changed before it was taken");
+
+  request_current_epoch :
+  assert property (fetch_memory_request_o.valid |-> fetch_memory_request_o.epoch == epoch_q)
+  else $error("request of an old epoch offered");
+
+  request_aligned :
+  assert property (fetch_memory_request_o.valid |->
+                   fetch_memory_request_o.address[WINDOW_SHIFT-1:0] == '0)
+  else $error("request address not aligned to the window");
+
+  request_has_window :
+  assert property (request_load |-> count_q < BUFFER_COUNT_W'(FETCH_BUFFER_WINDOWS))
+  else $error("request sent without a free fetch-buffer window");
+
+  buffer_bounded :
+  assert property (count_q <= BUFFER_COUNT_W'(FETCH_BUFFER_WINDOWS) && unanswered_q <= count_q)
+  else $error("fetch-buffer occupancy out of range");
+
+  // ==========================================================================
+  // Answers, epoch and cancel
+  // ==========================================================================
+  answer_expected :
+  assert property (memory_fetch_answer_i.valid && memory_fetch_answer_i.epoch == epoch_q &&
+                   !kill |-> unanswered_q != '0)
+  else $error("answer of the current epoch with no request outstanding");
+
+  answer_epoch :
+  assert property (answer_take |-> memory_fetch_answer_i.epoch == epoch_q)
+  else $error("answer of an old epoch written into the fetch buffer");
+
+  epoch_advances_on_kill :
+  assert property (kill |=> epoch_q == $past(epoch_q) + 1'b1)
+  else $error("epoch did not advance at a kill");
+
+  epoch_held :
+  assert property (!kill |=> $stable(epoch_q))
+  else $error("epoch changed without a kill");
+
+  cancel_after_kill :
+  assert property (kill |=> fetch_memory_cancel_o.valid && fetch_memory_cancel_o.epoch == epoch_q)
+  else $error("no cancel with the new epoch after a kill");
+
+  cancel_only_after_kill :
+  assert property (!kill |=> !fetch_memory_cancel_o.valid)
+  else $error("cancel without a kill");
+
+  // ==========================================================================
+  // Window ownership at F2
+  // ==========================================================================
+  // Every window read at F2 belongs to the current epoch, and blocks pass
+  // F2 in FTQ order. A second window taken for a straddle is the block's
+  // own extra read or the window of the block after it.
+  ftq_pointer_t last_pass_pointer_q;
+  logic         last_pass_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pass_valid_q <= 1'b0;
+    end else if (kill) begin
+      last_pass_valid_q <= 1'b0;
+    end else if (pass_load_f2) begin
+      last_pass_valid_q   <= 1'b1;
+      last_pass_pointer_q <= pass_f2.pointer;
+    end
+  end
+
+  window_epoch :
+  assert property (pass_load_f2 |-> current_tag.epoch == epoch_q && !current_tag.extra)
+  else $error("window of an old epoch or an extra read taken as a block at F2");
+
+  window_pointer :
+  assert property (pass_load_f2 |-> pass_f2.pointer == current_tag.pointer)
+  else $error("pass pointer differs from its window's owner");
+
+  window_order :
+  assert property (pass_load_f2 && last_pass_valid_q |-> ftq_older(
+    last_pass_pointer_q, current_tag.pointer
+  ))
+  else $error("blocks pass F2 out of FTQ order");
+
+  straddle_window_owner :
+  assert property (pop_following |-> following_tag.pointer == current_tag.pointer &&
+                   following_tag.epoch == epoch_q)
+  else $error("extra read consumed by another block");
+
+  moved_start_sequential :
+  assert property (pass_load_f2 && moved_f2 |->
+                   current_tag.sequential && current_tag.start_offset == '0)
+  else $error("start moved on a block that does not follow its predecessor");
+
+  straddle_report :
+  assert property (pass_load_f2 && moved_f2 |=> fetch_ftq_straddle_valid_o)
+  else $error("moved start not reported");
+
+  fault_stops :
+  assert property (pass_load_f2 && pass_f2.fault != FAULT_NONE |=> stopped_q)
+  else $error("fetch not stopped after a fault");
+
+  // ==========================================================================
+  // Aligned chunks
+  // ==========================================================================
+  chunk_held :
+  assert property (fetch_decode_chunk_o.valid && queue_build_hold_i && !kill |=>
+                   fetch_decode_chunk_o.valid && $stable(
+    fetch_decode_chunk_o
+  ))
+  else $error("aligned chunk changed under hold");
+
+  chunk_slots_packed :
+  assert property (fetch_decode_chunk_o.valid |->
+                   ((fetch_decode_chunk_o.slot_valid + 1'b1) & fetch_decode_chunk_o.slot_valid) == '0)
+  else $error("aligned slots not filled from slot 0");
+
+  chunk_full_before_last :
+  assert property (fetch_decode_chunk_o.valid && !fetch_decode_chunk_o.last |->
+                   &fetch_decode_chunk_o.slot_valid)
+  else $error("chunk before a block's last is not full");
+
+  chunk_fault_last :
+  assert property (fetch_decode_chunk_o.valid && fetch_decode_chunk_o.fault != FAULT_NONE |->
+                   fetch_decode_chunk_o.last && fetch_decode_chunk_o.slot_valid[0])
+  else $error("fault on a chunk that does not end its block");
+
+  // A block's chunks follow each other without another block between them
+  ftq_pointer_t open_pointer_q;
+  logic         open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (kill) begin
+      open_q <= 1'b0;
+    end else if (fetch_decode_chunk_o.valid && !queue_build_hold_i) begin
+      open_q         <= !fetch_decode_chunk_o.last;
+      open_pointer_q <= fetch_decode_chunk_o.pointer;
+    end
+  end
+
+  chunk_block_whole :
+  assert property (fetch_decode_chunk_o.valid && open_q |->
+                   fetch_decode_chunk_o.pointer == open_pointer_q)
+  else $error("chunk of another block inside an unfinished block");
+
+  // ==========================================================================
+  // Prefetch hints
+  // ==========================================================================
+  prefetch_held :
+  assert property (fetch_memory_prefetch_o.valid && !memory_fetch_prefetch_ready_i &&
+                   csr_config_i.prefetch |=> $stable(
+    fetch_memory_prefetch_o.address
+  ))
+  else $error("prefetch hint changed before it was taken");
+
+  prefetch_disabled :
+  assert property (!csr_config_i.prefetch |-> !fetch_memory_prefetch_o.valid)
+  else $error("prefetch hint while prefetch is disabled");
+
+endmodule : efe_fetch_checker
