@@ -1,0 +1,568 @@
+// ============================================================================
+// efe_build_path_tb.sv : fetch and decode bring-up testbench
+// ============================================================================
+
+module efe_build_path_tb;
+
+  import efe_config_pkg::*;
+  import efe_pkg::*;
+  import efe_fetch_pkg::*;
+
+`include "efe_ref_decoder.svh"
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam longint MEMORY_BASE = 64'h1000;
+  localparam int unsigned MEMORY_BYTES = 8192;
+  localparam int unsigned RANDOM_CYCLES = 200_000;
+
+  // ==========================================================================
+  // Clock, reset and design
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  block_handout_t ftq_fetch_block;
+  logic           fetch_ftq_ready;
+  logic           fetch_ftq_straddle_valid;
+  ftq_pointer_t   fetch_ftq_straddle_pointer;
+  kill_t          ftq_kill;
+  prefetch_t      ftq_fetch_prefetch;
+  logic           fetch_ftq_prefetch_ready;
+  fetch_request_t fetch_memory_request;
+  logic           memory_fetch_ready;
+  fetch_answer_t  memory_fetch_answer;
+  fetch_cancel_t  fetch_memory_cancel;
+  prefetch_t      fetch_memory_prefetch;
+  logic           memory_fetch_prefetch_ready;
+  csr_config_t    csr_config;
+  logic           queue_build_hold;
+  aligned_chunk_t fetch_decode_chunk;
+  uop_chunk_t     decode_queue_chunk;
+
+  efe_fetch u_fetch (
+    .clk_i                         (clk),
+    .rst_ni                        (rst_n),
+    .ftq_fetch_block_i             (ftq_fetch_block),
+    .fetch_ftq_ready_o             (fetch_ftq_ready),
+    .fetch_ftq_straddle_valid_o    (fetch_ftq_straddle_valid),
+    .fetch_ftq_straddle_pointer_o  (fetch_ftq_straddle_pointer),
+    .ftq_kill_i                    (ftq_kill),
+    .ftq_fetch_prefetch_i          (ftq_fetch_prefetch),
+    .fetch_ftq_prefetch_ready_o    (fetch_ftq_prefetch_ready),
+    .fetch_memory_request_o        (fetch_memory_request),
+    .memory_fetch_ready_i          (memory_fetch_ready),
+    .memory_fetch_answer_i         (memory_fetch_answer),
+    .fetch_memory_cancel_o         (fetch_memory_cancel),
+    .fetch_memory_prefetch_o       (fetch_memory_prefetch),
+    .memory_fetch_prefetch_ready_i (memory_fetch_prefetch_ready),
+    .csr_config_i                  (csr_config),
+    .fetch_decode_chunk_o          (fetch_decode_chunk),
+    .queue_build_hold_i            (queue_build_hold)
+  );
+
+  efe_decode u_decode (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .fetch_decode_chunk_i (fetch_decode_chunk),
+    .ftq_kill_i           (ftq_kill),
+    .queue_build_hold_i   (queue_build_hold),
+    .decode_queue_chunk_o (decode_queue_chunk)
+  );
+
+  bind efe_fetch efe_fetch_checker u_fetch_checker (.*);
+  bind efe_decode efe_decode_checker u_decode_checker (.*);
+
+  // ==========================================================================
+  // Memory image
+  // ==========================================================================
+  byte unsigned memory [MEMORY_BYTES];
+  bit           faulting_window [longint];
+
+  function automatic byte unsigned read_byte(longint address);
+    if (address >= MEMORY_BASE && address < MEMORY_BASE + MEMORY_BYTES) begin
+      return memory[address-MEMORY_BASE];
+    end
+    return 8'h00;
+  endfunction
+
+  function automatic logic [15:0] read_half(longint address);
+    return {read_byte(address + 1), read_byte(address)};
+  endfunction
+
+  function automatic longint window_base(longint address);
+    return address & ~longint'(WINDOW_BYTES - 1);
+  endfunction
+
+  // Random halves, about half of the instructions 32 bits long
+  task automatic fill_memory();
+    int unsigned position;
+    logic [15:0] half;
+    position = 0;
+    while (position < MEMORY_BYTES) begin
+      half = 16'($urandom());
+      if ($urandom_range(0, 1) == 1) half[1:0] = 2'b11;
+      else if (half[1:0] == 2'b11) half[1:0] = 2'($urandom_range(0, 2));
+      memory[position]   = half[7:0];
+      memory[position+1] = half[15:8];
+      position += 2;
+    end
+  endtask
+
+  // ==========================================================================
+  // Expected stream
+  // ==========================================================================
+  typedef struct packed {
+    bit           empty;
+    ftq_pointer_t pointer;
+    longint       pc;
+    logic [31:0]  bits;
+    int           length;
+    fault_e       fault;
+    longint       fault_value;
+    bit           block_last;
+  } expected_t;
+
+  expected_t expected[$];
+  int unsigned errors;
+  int unsigned uops_checked;
+  int unsigned chunks_checked;
+  int unsigned blocks_checked;
+  int unsigned straddles_seen;
+  int unsigned moved_starts;
+  int unsigned faults_checked;
+  int unsigned empty_blocks;
+
+  // Predecessor as the model sees it
+  bit     model_stopped;
+  bit     previous_valid;
+  bit     previous_carry;
+  longint previous_window_end;
+  ftq_pointer_t previous_pointer;
+  ftq_pointer_t expected_straddle[$];
+
+  task automatic model_restart();
+    expected.delete();
+    expected_straddle.delete();
+    model_stopped  = 1'b0;
+    previous_valid = 1'b0;
+    previous_carry = 1'b0;
+  endtask
+
+  task automatic model_block(block_handout_t block);
+    longint window;
+    longint address;
+    int     length;
+    int     count;
+    bit     straddled;
+    expected_t item;
+    window  = window_base(longint'(block.start.address));
+    address = longint'(block.start.address);
+    if (previous_valid && previous_carry && (address == previous_window_end) &&
+        (block.pointer == ftq_next(previous_pointer))) begin
+      address += 2;
+      if (!model_stopped) begin
+        moved_starts++;
+        expected_straddle.push_back(block.pointer);
+      end
+    end
+    previous_valid      = 1'b1;
+    previous_pointer    = block.pointer;
+    previous_window_end = window + WINDOW_BYTES;
+    previous_carry      = 1'b0;
+    if (model_stopped) return;
+
+    count     = 0;
+    straddled = 1'b0;
+    while ((window_base(address) == window) &&
+           (((address - window) >> 1) <= longint'(block.end_offset))) begin
+      item         = '0;
+      item.pointer = block.pointer;
+      item.pc      = address;
+      item.fault   = FAULT_NONE;
+      length       = (read_half(address) & 16'h3) == 16'h3 ? 4 : 2;
+      item.length  = length;
+      item.bits    = (length == 4) ? {read_half(address + 2), read_half(address)} :
+                                     {16'h0000, read_half(address)};
+      if (faulting_window.exists(window)) begin
+        item.fault       = FAULT_PAGE;
+        item.fault_value = address;
+      end else if (address + length > window + WINDOW_BYTES) begin
+        straddled = 1'b1;
+        if (faulting_window.exists(window + WINDOW_BYTES)) begin
+          item.fault       = FAULT_PAGE;
+          item.fault_value = window + WINDOW_BYTES;
+        end
+      end
+      expected.push_back(item);
+      count++;
+      address += length;
+      if (item.fault != FAULT_NONE) begin
+        model_stopped = 1'b1;
+        break;
+      end
+    end
+
+    if (count == 0) begin
+      item         = '0;
+      item.empty   = 1'b1;
+      item.pointer = block.pointer;
+      item.pc      = address;
+      expected.push_back(item);
+    end
+    expected[$].block_last = 1'b1;
+    previous_carry = straddled & ~block.ends_taken;
+    if (straddled) straddles_seen++;
+  endtask
+
+  // ==========================================================================
+  // Output check
+  // ==========================================================================
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("%0t: %s", $time, message);
+  endtask
+
+  task automatic check_chunk(uop_chunk_t chunk);
+    expected_t      item;
+    bit [UOP_W-1:0] reference;
+    uop_t           wanted;
+    int             last_slot;
+    int             dummy;
+    chunks_checked++;
+    last_slot = -1;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      if (chunk.slot_valid[slot]) last_slot = slot;
+    end
+    for (int slot = 0; slot <= last_slot; slot++) begin
+      if (!chunk.slot_valid[slot]) fail("slots not filled from slot 0");
+    end
+    if (!chunk.last && last_slot != WIDTH - 1) fail("chunk before the last is not full");
+
+    if (last_slot < 0) begin
+      if (expected.size() == 0) begin
+        fail("empty chunk with nothing expected");
+        return;
+      end
+      item = expected.pop_front();
+      if (!item.empty) fail($sformatf("empty chunk, expected pc %h", item.pc));
+      if (!chunk.last) fail("empty chunk without last");
+      if (chunk.pointer != item.pointer) fail("empty chunk pointer");
+      if (vpc_full(chunk.end_address) != pc_t'(item.pc)) fail("empty chunk end address");
+      empty_blocks++;
+      blocks_checked++;
+      return;
+    end
+
+    for (int slot = 0; slot <= last_slot; slot++) begin
+      if (expected.size() == 0) begin
+        fail($sformatf("micro-op with nothing expected, pointer %0d", chunk.pointer.index));
+        return;
+      end
+      item = expected.pop_front();
+      uops_checked++;
+      if (item.empty) begin
+        fail($sformatf("micro-op where an empty block was expected at %h", item.pc));
+        continue;
+      end
+      if (chunk.pointer != item.pointer) begin
+        fail($sformatf("pointer %0d, expected %0d at pc %h", chunk.pointer.index,
+                       item.pointer.index, item.pc));
+      end
+      if (chunk.uop[slot].offset != offset_t'(item.pc >> 1)) begin
+        fail($sformatf("offset %0d at pc %h", chunk.uop[slot].offset, item.pc));
+      end
+      if (item.fault != FAULT_NONE) begin
+        wanted        = '0;
+        wanted.offset = offset_t'(item.pc >> 1);
+      end else begin
+        dummy  = efe_ref_decode(int'(item.bits), item.pc, WINDOW_BYTES, reference);
+        wanted = uop_t'(reference);
+      end
+      if (chunk.uop[slot] != wanted) begin
+        fail($sformatf("micro-op of %h at pc %h differs", item.bits, item.pc));
+      end
+      if (slot == last_slot) begin
+        if (chunk.last != item.block_last) begin
+          fail($sformatf("last %0d, expected %0d at pc %h", chunk.last, item.block_last, item.pc));
+        end
+        if (item.fault != FAULT_NONE) begin
+          faults_checked++;
+          if (chunk.fault != item.fault) fail($sformatf("fault missing at pc %h", item.pc));
+          if (chunk.fault_value != pc_t'(item.fault_value)) begin
+            fail($sformatf("fault value %h, expected %h", chunk.fault_value, item.fault_value));
+          end
+        end else begin
+          if (chunk.fault != FAULT_NONE) fail($sformatf("unexpected fault at pc %h", item.pc));
+          if (vpc_full(chunk.end_address) != pc_t'(item.pc + item.length)) begin
+            fail($sformatf("end address %h, expected %h", vpc_full(chunk.end_address),
+                           item.pc + item.length));
+          end
+        end
+        if (item.block_last) blocks_checked++;
+      end else if (item.block_last) begin
+        fail($sformatf("block ends inside a chunk at pc %h", item.pc));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Memory side
+  // ==========================================================================
+  typedef struct {
+    longint address;
+    bit     noncanonical;
+    epoch_t epoch;
+    longint due;
+  } pending_t;
+
+  pending_t pending[$];
+  longint   cycle;
+  int       ready_percent;
+  int       hit_percent;
+  int       hold_percent;
+  int       block_percent;
+  int       taken_percent;
+  int       kill_permille;
+  int unsigned requests;
+  int unsigned cancels;
+
+  task automatic drive_memory();
+    pending_t    request;
+    pending_t    answer;
+    bit          late_cancel;
+    // A cancel seen late in its cycle still lets one old answer through
+    late_cancel = ($urandom_range(0, 1) == 1);
+    if (fetch_memory_cancel.valid) begin
+      cancels++;
+      for (int index = pending.size() - 1; index >= 0; index--) begin
+        if (pending[index].epoch != fetch_memory_cancel.epoch && !(late_cancel && index == 0)) begin
+          pending.delete(index);
+        end
+      end
+    end
+    memory_fetch_ready = ($urandom_range(0, 99) < ready_percent);
+    if (fetch_memory_request.valid && memory_fetch_ready) begin
+      requests++;
+      request.address      = longint'(fetch_memory_request.address);
+      request.noncanonical = fetch_memory_request.noncanonical;
+      request.epoch        = fetch_memory_request.epoch;
+      request.due          = cycle + (($urandom_range(0, 99) < hit_percent) ? 0 :
+                                      $urandom_range(1, 8));
+      if (request.address % WINDOW_BYTES != 0) fail("request address not window aligned");
+      pending.push_back(request);
+    end
+    memory_fetch_answer = '0;
+    if (pending.size() > 0 && pending[0].due <= cycle) begin
+      answer                    = pending.pop_front();
+      memory_fetch_answer.valid = 1'b1;
+      memory_fetch_answer.epoch = answer.epoch;
+      memory_fetch_answer.fault = (answer.noncanonical ||
+                                   faulting_window.exists(answer.address)) ? FAULT_PAGE : FAULT_NONE;
+      for (int index = 0; index < WINDOW_BYTES; index++) begin
+        memory_fetch_answer.data[index*8+:8] = read_byte(answer.address + index);
+      end
+    end
+    if (fetch_memory_cancel.valid) begin
+      for (int index = pending.size() - 1; index >= 0; index--) begin
+        if (pending[index].epoch != fetch_memory_cancel.epoch) pending.delete(index);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // FTQ side
+  // ==========================================================================
+  bit             ftq_active;
+  ftq_pointer_t   ftq_pointer;
+  longint         ftq_next_start;
+  block_handout_t presented;
+
+  function automatic longint random_target();
+    return MEMORY_BASE + 64 + 2 * longint'($urandom_range(0, (MEMORY_BYTES - 256) / 2));
+  endfunction
+
+  task automatic make_block();
+    longint start;
+    int     start_offset;
+    start        = ftq_next_start;
+    start_offset = int'((start % WINDOW_BYTES) / 2);
+    presented                      = '0;
+    presented.valid                = 1'b1;
+    presented.pointer              = ftq_pointer;
+    presented.start.address        = va_t'(start);
+    presented.privilege            = PRIVILEGE_MACHINE;
+    presented.epoch                = '0;
+    // Near the end of the image the block is forced to jump back
+    if (($urandom_range(0, 99) < taken_percent) ||
+        (start > MEMORY_BASE + MEMORY_BYTES - 4 * WINDOW_BYTES)) begin
+      presented.ends_taken = 1'b1;
+      presented.end_offset = offset_t'($urandom_range(start_offset, LAST_HALF));
+    end else begin
+      presented.end_offset = offset_t'(LAST_HALF);
+    end
+  endtask
+
+  task automatic handout_taken();
+    model_block(presented);
+    ftq_pointer    = ftq_next(ftq_pointer);
+    ftq_next_start = presented.ends_taken ? random_target() :
+                                            window_base(longint'(presented.start.address)) +
+                                            WINDOW_BYTES;
+    presented.valid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+  // Inputs are driven at the falling edge, and the combinational ready is
+  // read after they settle.
+  longint kill_cycle;
+  longint first_uop_cycle;
+  bit     measuring;
+
+  task automatic restart(longint start);
+    model_restart();
+    ftq_active     = 1'b1;
+    ftq_next_start = start;
+    presented      = '0;
+  endtask
+
+  task automatic step(bit force_kill, bit force_block);
+    @(negedge clk);
+    cycle++;
+
+    ftq_kill         = '0;
+    queue_build_hold = ($urandom_range(0, 99) < hold_percent);
+    if (force_kill || ($urandom_range(0, 999) < kill_permille)) begin
+      ftq_kill.valid  = 1'b1;
+      ftq_kill.source = KILL_FLUSH;
+    end
+
+    drive_memory();
+
+    if (ftq_active && !presented.valid && !ftq_kill.valid &&
+        (force_block || $urandom_range(0, 99) < block_percent)) begin
+      make_block();
+    end
+    ftq_fetch_block = ftq_kill.valid ? '0 : presented;
+    ftq_fetch_prefetch.valid   = ($urandom_range(0, 3) == 0);
+    ftq_fetch_prefetch.address = pc_t'(random_target());
+    memory_fetch_prefetch_ready = ($urandom_range(0, 1) == 0);
+
+    #1;
+    if (decode_queue_chunk.valid && !queue_build_hold) begin
+      if (measuring && first_uop_cycle < 0) first_uop_cycle = cycle;
+      check_chunk(decode_queue_chunk);
+    end
+    if (fetch_ftq_straddle_valid) begin
+      if (expected_straddle.size() == 0 || expected_straddle[0] != fetch_ftq_straddle_pointer) begin
+        fail("unexpected straddle report");
+      end else begin
+        void'(expected_straddle.pop_front());
+      end
+    end
+    if (ftq_fetch_block.valid && fetch_ftq_ready) handout_taken();
+    if (ftq_kill.valid) begin
+      kill_cycle = cycle;
+      restart(random_target());
+    end
+  endtask
+
+  // ==========================================================================
+  // Latency after a kill
+  // ==========================================================================
+  // A kill in cycle 0 with the first block handed over in cycle 1 and an
+  // answer in the request's cycle gives the first micro-op at the decode
+  // output in cycle 6, and in cycle 7 when it straddles two windows.
+  task automatic measure_latency(bit straddle, output longint latency);
+    longint start;
+    do begin
+      start = MEMORY_BASE + 256 + WINDOW_BYTES * longint'($urandom_range(0, 64)) + WINDOW_BYTES - 2;
+    end while (((read_half(start) & 16'h3) == 16'h3) != straddle);
+    ready_percent = 100;
+    hit_percent   = 100;
+    hold_percent  = 0;
+    block_percent = 0;
+    kill_permille = 0;
+    step(1'b1, 1'b0);
+    ftq_next_start  = start;
+    measuring       = 1'b1;
+    first_uop_cycle = -1;
+    step(1'b0, 1'b1);
+    block_percent = 100;
+    for (int count = 0; count < 20; count++) step(1'b0, 1'b0);
+    measuring = 1'b0;
+    latency   = first_uop_cycle - kill_cycle;
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    longint latency;
+    longint straddle_latency;
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    fill_memory();
+    for (int window = 0; window < MEMORY_BYTES / WINDOW_BYTES; window++) begin
+      if ($urandom_range(0, 149) == 0) begin
+        faulting_window[MEMORY_BASE+WINDOW_BYTES*window] = 1'b1;
+      end
+    end
+
+    csr_config       = '1;
+    ftq_kill         = '0;
+    ftq_fetch_block  = '0;
+    ftq_fetch_prefetch = '0;
+    queue_build_hold = 1'b0;
+    memory_fetch_ready = 1'b0;
+    memory_fetch_answer = '0;
+    memory_fetch_prefetch_ready = 1'b0;
+    ftq_pointer = '0;
+    ftq_active  = 1'b0;
+    presented   = '0;
+    cycle       = 0;
+    measuring   = 1'b0;
+    model_restart();
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Latency after a kill, without and with a straddling first instruction
+    measure_latency(1'b0, latency);
+    measure_latency(1'b1, straddle_latency);
+    $display("kill to first micro-op at the decode output: %0d cycles, %0d when straddling",
+             latency, straddle_latency);
+    if (latency != 6) fail($sformatf("latency %0d, target 6", latency));
+    if (straddle_latency != 7) fail($sformatf("straddle latency %0d, target 7", straddle_latency));
+
+    // Random traffic with kills, faults, holds and slow answers
+    ready_percent = 80;
+    hit_percent   = 60;
+    hold_percent  = 15;
+    block_percent = 80;
+    taken_percent = 35;
+    kill_permille = 4;
+    for (int count = 0; count < RANDOM_CYCLES; count++) step(1'b0, 1'b0);
+
+    $display("build path: %0d cycles, %0d requests, %0d cancels, %0d blocks, %0d chunks, %0d micro-ops",
+             cycle, requests, cancels, blocks_checked, chunks_checked, uops_checked);
+    $display("            %0d straddles, %0d moved starts, %0d faults, %0d empty blocks, %0d errors",
+             straddles_seen, moved_starts, faults_checked, empty_blocks, errors);
+    if (errors != 0) $error("build path test failed");
+    $finish;
+  end
+
+endmodule : efe_build_path_tb
