@@ -86,6 +86,26 @@ module efe_predict_unit_tb;
     restart = '0;
   endtask
 
+  // Restart after a named instruction of a recorded block
+  task automatic restart_after(int unsigned pc, block_prediction_t named_block,
+                               int unsigned offset, branch_kind_e kind, logic taken);
+    restart              = '0;
+    restart.valid        = 1'b1;
+    restart.source       = KILL_CORE;
+    restart.pc           = PC_W'(pc);
+    restart.restore      = 1'b1;
+    restart.state        = named_block.state;
+    restart.slot         = named_block.slot;
+    restart.named        = 1'b1;
+    restart.named_offset = OFFSET_W'(offset);
+    restart.named_pc     = vpc_full(vpc_at_offset(named_block.start, OFFSET_W'(offset)));
+    restart.kind         = kind;
+    restart.taken        = taken;
+    @(posedge clk);
+    #1;
+    restart = '0;
+  endtask
+
   // Training of a recorded block with one control transfer
   task automatic train_block(block_prediction_t predicted, int unsigned offset,
                              branch_kind_e kind, logic taken, int unsigned next);
@@ -234,6 +254,51 @@ module efe_predict_unit_tb;
       $error("conditional branch did not shift one history bit");
       errors++;
     end
+
+    // A restart after the taken branch rebuilds the state that P2 made
+    begin
+      block_prediction_t branch_block;
+      block_prediction_t natural;
+      branch_block = written[0];
+      natural      = written[1];
+      written.delete();
+      restart_after('h340, branch_block, 1, KIND_CONDITIONAL, 1'b1);
+      repeat (4) @(posedge clk);
+      #1;
+      if (written[0].state != natural.state) begin
+        $error("state rebuilt by the restart differs from the state after P2");
+        errors++;
+      end
+    end
+
+    // A mispredict allocates a tagged row that then provides
+    train_block(seen, 1, KIND_CONDITIONAL, 1'b0, 'h300 + WINDOW_BYTES);
+    written.delete();
+    restart_at('h300, saved, 1'b1);
+    repeat (4) @(posedge clk);
+    #1;
+    seen = find('h300);
+    if (seen.meta.direction.provider != TABLE_ID_W'(1)) begin
+      $error("no tagged provider after a mispredict, provider %0d", seen.meta.direction.provider);
+      errors++;
+    end
+    if (seen.taken || !seen.slot[0].valid || !seen.slot[0].low_confidence) begin
+      $error("allocated row does not predict weakly not taken");
+      errors++;
+    end
+
+    // Tagged tables disabled fall back to the bimodal counter
+    config_bits.tagged_tables = 1'b0;
+    written.delete();
+    restart_at('h300, saved, 1'b1);
+    repeat (4) @(posedge clk);
+    #1;
+    seen = find('h300);
+    if (seen.meta.direction.provider != '0) begin
+      $error("tagged provider with tagged tables disabled");
+      errors++;
+    end
+    config_bits.tagged_tables = 1'b1;
 
     // Call and return through the return stack
     written.delete();
