@@ -29,6 +29,7 @@ GATE_SEED         ?= 1
 GATE_CYCLES       ?= 10000
 GATE_PLUSARGS     ?=
 GATE_TIMEOUT      ?= 3600
+GATE_THREADS      ?= 1
 
 comma             := ,
 space             := $(subst ,, )
@@ -100,7 +101,7 @@ PNR_REPORTS      := $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
 GATE_NETLIST     := $(PNR_DIR)/gate/$(TOP).v
 GATE_RTL         := $(shell sed -e 's://.*::' rtl/$(GATE_BUILD).f)
 GATE_SOURCES     := $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_MACRO_MODELS) $(CELL_MODELS)
-GATE_SIM         := poppy sim -nospecify --threads 1 --build-threads $(PNR_CORES)
+GATE_SIM         := poppy sim -nospecify --threads $(GATE_THREADS) --build-threads $(PNR_CORES)
 
 # ------------------------------------------------------------------------------
 # Targets
