@@ -184,4 +184,9 @@ GATE_TEST         ?= random
 GATE_SEED         ?= 101
 GATE_CYCLES       ?= 100000
 
+# The line runs two netlists, one per hart, so it is given longer than the
+# default and a second simulator thread.
+GATE_TIMEOUT      ?= 14400
+GATE_THREADS      ?= 2
+
 include $(TOOLS_DIR)/pnr.mk
