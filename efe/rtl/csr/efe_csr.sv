@@ -8,6 +8,7 @@ module efe_csr
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic ready_i,
 
   // Register port
   input  csr_request_t  csr_efe_request_i,
@@ -63,17 +64,11 @@ module efe_csr
   // ==========================================================================
   // Ready
   // ==========================================================================
-  // Held in a flop of its own so that the port does not hang on the reset net
+  // A copy of the reset synchronizer's last stage, so the port takes a
+  // request in the first cycle after reset
   logic ready_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
+  assign ready_q         = ready_i;
   assign efe_csr_ready_o = ready_q;
 
   // ==========================================================================

@@ -42,10 +42,13 @@ module efe_top
   // ==========================================================================
   logic rst_sync_n;
 
+  logic rst_copy_n;
+
   efe_reset_sync u_reset_sync (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .rst_sync_no(rst_sync_n)
+    .rst_sync_no(rst_sync_n),
+    .rst_copy_no(rst_copy_n)
   );
 
   // ==========================================================================
@@ -102,6 +105,7 @@ module efe_top
   efe_csr u_csr (
     .clk_i             (clk_i),
     .rst_ni            (rst_sync_n),
+    .ready_i           (rst_copy_n),
     .csr_efe_request_i (csr_efe_request_i),
     .efe_csr_ready_o   (efe_csr_ready_o),
     .efe_csr_response_o(efe_csr_response_o),
