@@ -66,10 +66,7 @@ module efe_csr
   // ==========================================================================
   // A copy of the reset synchronizer's last stage, so the port takes a
   // request in the first cycle after reset
-  logic ready_q;
-
-  assign ready_q         = ready_i;
-  assign efe_csr_ready_o = ready_q;
+  assign efe_csr_ready_o = ready_i;
 
   // ==========================================================================
   // Request decode
@@ -79,8 +76,8 @@ module efe_csr
   logic                control_select;
   logic [COUNTERS-1:0] counter_select;
 
-  assign read_accept    = csr_efe_request_i.valid & ready_q & ~csr_efe_request_i.write;
-  assign write_accept   = csr_efe_request_i.valid & ready_q & csr_efe_request_i.write;
+  assign read_accept    = csr_efe_request_i.valid & ready_i & ~csr_efe_request_i.write;
+  assign write_accept   = csr_efe_request_i.valid & ready_i & csr_efe_request_i.write;
 
   assign control_select = csr_efe_request_i.address == CONTROL_ADDRESS;
 
