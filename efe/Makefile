@@ -41,6 +41,7 @@ include sw/regs.mk
 -include dv/ref/ref.mk
 -include dv/programs/programs.mk
 -include dv/tests/tests.mk
+-include dv/unit/unit.mk
 
 # ------------------------------------------------------------------------------
 # Lint waivers
