@@ -95,10 +95,13 @@ module efe_target
     end
   end
 
-  // The repaired top entry and a push above it can land in one cycle
+  // The repaired top entry and a push above it can land in one cycle. The
+  // entries are reset because the top entry leaves with every branch record.
   for (genvar entry = 0; entry < RAS_ENTRIES; entry++) begin : g_entry
-    always_ff @(posedge clk_i) begin
-      if (push && (pointer_d == RAS_INDEX_W'(entry))) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stack_q[entry] <= '0;
+      end else if (push && (pointer_d == RAS_INDEX_W'(entry))) begin
         stack_q[entry] <= push_address;
       end else if (ras_restore_i && (base_pointer == RAS_INDEX_W'(entry))) begin
         stack_q[entry] <= ras_restore_top_i;
