@@ -173,6 +173,171 @@ module efe_decode_unit_tb;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Encodings checked against the micro-op format by hand
+  // --------------------------------------------------------------------------
+  // Each entry is written from the interface specification's micro-op
+  // section, independently of both decoders, for the rules that are easiest
+  // to get wrong: reserved and HINT compressed encodings, link registers,
+  // FENCE fields, SYSTEM encodings, rounding modes and CSR immediates.
+  // Offsets are not part of an entry.
+  localparam register_t NONE = '{REGISTER_NONE, 5'd0};
+
+  uop_t        spec_uop        [logic [31:0]];
+  bit          spec_illegal    [logic [31:0]];
+  int unsigned spec_checked;
+  int unsigned spec_mismatched;
+
+  function automatic register_t x(int number);
+    return (number == 0) ? NONE : '{REGISTER_INTEGER, 5'(number)};
+  endfunction
+
+  function automatic register_t f(int number);
+    return '{REGISTER_FLOAT, 5'(number)};
+  endfunction
+
+  function automatic uop_t spec_base(unit_e unit, logic [4:0] op, register_t destination,
+                                     register_t source1, register_t source2, logic [31:0] immediate,
+                                     bit use_immediate, branch_kind_e kind, bit compressed);
+    uop_t uop;
+    uop               = '0;
+    uop.unit          = unit;
+    uop.op            = op;
+    uop.destination   = destination;
+    uop.source1       = source1;
+    uop.source2       = source2;
+    uop.immediate     = immediate;
+    uop.use_immediate = use_immediate;
+    uop.branch_kind   = kind;
+    uop.compressed    = compressed;
+    return uop;
+  endfunction
+
+  function automatic void spec_entry(logic [31:0] bits, uop_t uop);
+    spec_uop[bits]     = uop;
+    spec_illegal[bits] = (uop.unit == UNIT_ILLEGAL);
+  endfunction
+
+  function automatic void spec_illegal_entry(logic [31:0] bits);
+    spec_entry(bits, spec_base(
+               UNIT_ILLEGAL, 5'd0, NONE, NONE, NONE, bits, 1'b0, KIND_NONE, bits[1:0] != 2'b11));
+  endfunction
+
+  function automatic void spec_entries();
+    uop_t uop;
+
+    // Reserved compressed encodings
+    spec_illegal_entry(32'h0000);  // all zero
+    spec_illegal_entry(32'h0004);  // c.addi4spn, zero immediate
+    spec_illegal_entry(32'h4002);  // c.lwsp x0
+    spec_illegal_entry(32'h6002);  // c.ldsp x0
+    spec_illegal_entry(32'h8002);  // c.jr x0
+    spec_illegal_entry(32'h2001);  // c.addiw x0
+    spec_illegal_entry(32'h6101);  // c.addi16sp 0
+    spec_illegal_entry(32'h6081);  // c.lui x1, 0
+    spec_illegal_entry(32'h8000);  // quadrant 0, funct3 100
+    spec_illegal_entry(32'h9c41);  // quadrant 1, bit 12 set, bits 6:5 10
+    spec_illegal_entry(32'h9c61);  // quadrant 1, bit 12 set, bits 6:5 11
+
+    // Compressed HINTs and kinds
+    spec_entry(32'h9c01, spec_base(UNIT_ALU, OP_SUB, x(8), x(8), x(8), '0, 1'b0, KIND_NONE, 1'b1));
+    spec_uop[32'h9c01].word = 1'b1;  // c.subw
+    spec_entry(32'h0005, spec_base(UNIT_ALU, OP_ADD, NONE, NONE, NONE, 32'd1, 1'b1, KIND_NONE, 1'b1
+               ));  // c.nop 1
+    spec_entry(32'h4005, spec_base(UNIT_ALU, OP_ADD, NONE, NONE, NONE, 32'd1, 1'b1, KIND_NONE, 1'b1
+               ));  // c.li x0, 1
+    spec_entry(32'h7001, spec_base(
+               UNIT_ALU, OP_LUI, NONE, NONE, NONE, 32'hfffe_0000, 1'b1, KIND_NONE, 1'b1
+               ));  // c.lui x0, 0x20
+    spec_entry(32'h0082, spec_base(UNIT_ALU, OP_SLL, x(1), x(1), NONE, 32'd0, 1'b1, KIND_NONE, 1'b1
+               ));  // c.slli x1, 0
+    spec_entry(32'h8001, spec_base(UNIT_ALU, OP_SRL, x(8), x(8), NONE, 32'd0, 1'b1, KIND_NONE, 1'b1
+               ));  // c.srli x8, 0
+    spec_entry(32'h800a, spec_base(UNIT_ALU, OP_ADD, NONE, NONE, x(2), '0, 1'b0, KIND_NONE, 1'b1
+               ));  // c.mv x0, x2
+    spec_entry(32'h900a, spec_base(UNIT_ALU, OP_ADD, NONE, NONE, x(2), '0, 1'b0, KIND_NONE, 1'b1
+               ));  // c.add x0, x2
+    spec_entry(32'h8082, spec_base(
+               UNIT_BRANCH, OP_JALR, NONE, x(1), NONE, 32'd0, 1'b1, KIND_RETURN, 1'b1));  // c.jr x1
+    spec_entry(32'h9082, spec_base(
+               UNIT_BRANCH, OP_JALR, x(1), x(1), NONE, 32'd0, 1'b1, KIND_CALL, 1'b1));  // c.jalr x1
+    spec_entry(32'ha001, spec_base(
+               UNIT_BRANCH, OP_JAL, NONE, NONE, NONE, 32'd0, 1'b1, KIND_JUMP, 1'b1));  // c.j 0
+    spec_entry(32'h9002, spec_base(
+               UNIT_SYSTEM, OP_EBREAK, NONE, NONE, NONE, '0, 1'b0, KIND_NONE, 1'b1));  // c.ebreak
+
+    // Jumps and link registers
+    spec_entry(32'h0000_02ef, spec_base(
+               UNIT_BRANCH, OP_JAL, x(5), NONE, NONE, 32'd0, 1'b1, KIND_CALL, 1'b0));  // jal x5, 0
+    spec_entry(32'h0002_8067, spec_base(
+               UNIT_BRANCH, OP_JALR, NONE, x(5), NONE, 32'd0, 1'b1, KIND_RETURN, 1'b0
+               ));  // jalr x0, 0(x5)
+    spec_entry(32'h0002_80e7, spec_base(
+               UNIT_BRANCH, OP_JALR, x(1), x(5), NONE, 32'd0, 1'b1, KIND_CALL, 1'b0
+               ));  // jalr x1, 0(x5)
+    spec_entry(32'hffc3_8367, spec_base(
+               UNIT_BRANCH, OP_JALR, x(6), x(7), NONE, 32'hffff_fffc, 1'b1, KIND_INDIRECT, 1'b0
+               ));  // jalr x6, -4(x7)
+
+    // FENCE, FENCE.I and SYSTEM
+    spec_entry(32'h8330_808f, spec_base(
+               UNIT_FENCE, OP_FENCE, NONE, NONE, NONE, 32'h833, 1'b0, KIND_NONE, 1'b0
+               ));  // fence, fm rd rs1 set
+    spec_entry(32'h1230_908f, spec_base(
+               UNIT_FENCE, OP_FENCE_I, NONE, NONE, NONE, '0, 1'b0, KIND_NONE, 1'b0
+               ));  // fence.i, imm rd rs1 set
+    spec_entry(32'h1050_0073, spec_base(
+               UNIT_SYSTEM, OP_WFI, NONE, NONE, NONE, '0, 1'b0, KIND_NONE, 1'b0));
+    spec_entry(32'h1220_8073, spec_base(
+               UNIT_SYSTEM, OP_SFENCE_VMA, NONE, x(1), x(2), '0, 1'b0, KIND_NONE, 1'b0));
+    spec_illegal_entry(32'h0000_00f3);  // ecall with rd set
+    spec_illegal_entry(32'h0000_4073);  // funct3 100
+    spec_illegal_entry(32'h0000_001f);  // longer encoding
+
+    // CSR immediates
+    spec_entry(32'h3002_d0f3, spec_base(
+               UNIT_CSR, OP_CSRRWI, x(1), NONE, NONE, 32'h5300, 1'b1, KIND_NONE, 1'b0
+               ));  // csrrwi x1, 0x300, 5
+    spec_entry(32'hc000_2073, spec_base(
+               UNIT_CSR, OP_CSRRS, NONE, NONE, NONE, 32'h0c00, 1'b1, KIND_NONE, 1'b0
+               ));  // csrrs x0, 0xc00, x0
+
+    // Shifts
+    spec_entry(32'h03f0_9093, spec_base(
+               UNIT_ALU, OP_SLL, x(1), x(1), NONE, 32'd63, 1'b1, KIND_NONE, 1'b0
+               ));  // slli x1, x1, 63
+    spec_entry(32'h43f0_d093, spec_base(
+               UNIT_ALU, OP_SRA, x(1), x(1), NONE, 32'd63, 1'b1, KIND_NONE, 1'b0
+               ));  // srai x1, x1, 63
+    spec_illegal_entry(32'h4200_d09b);  // sraiw with shamt bit 5
+
+    // Loads and atomics
+    uop = spec_base(UNIT_LOAD, OP_MEMORY, x(1), x(1), NONE, 32'd0, 1'b1, KIND_NONE, 1'b0);
+    uop.size = 2'd2;
+    uop.unsigned_op = 1'b1;
+    spec_entry(32'h0000_e083, uop);  // lwu x1, 0(x1)
+    uop          = spec_base(UNIT_ATOMIC, OP_AMOADD, x(1), x(1), x(2), '0, 1'b0, KIND_NONE, 1'b0);
+    uop.size     = 2'd3;
+    uop.ordering = 2'b11;
+    spec_entry(32'h0620_b0af, uop);  // amoadd.d.aqrl x1, x2, (x1)
+    spec_illegal_entry(32'h1010_a0af);  // lr.w with rs2 set
+
+    // Floating point
+    spec_illegal_entry(32'h0000_5053);  // fadd.s rm 101
+    spec_illegal_entry(32'h0000_6053);  // fadd.s rm 110
+    uop          = spec_base(UNIT_FLOAT, OP_FADD, f(0), f(0), f(0), '0, 1'b0, KIND_NONE, 1'b0);
+    uop.rounding = 3'd7;
+    spec_entry(32'h0000_7053, uop);  // fadd.s f0, f0, f0, dyn
+    uop           = spec_base(UNIT_FLOAT, OP_FCVT_FI, x(1), f(2), NONE, '0, 1'b0, KIND_NONE, 1'b0);
+    uop.size      = 2'd3;
+    uop.double_op = 1'b1;
+    uop.rounding  = 3'd1;
+    spec_entry(32'hc221_10d3, uop);  // fcvt.l.d x1, f2, rtz
+    uop           = spec_base(UNIT_FLOAT, OP_FMV_FI, x(1), f(2), NONE, '0, 1'b0, KIND_NONE, 1'b0);
+    uop.double_op = 1'b1;
+    spec_entry(32'he201_00d3, uop);  // fmv.x.d x1, f2
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Expected chunks
   // --------------------------------------------------------------------------
   typedef struct {
@@ -224,6 +389,25 @@ module efe_decode_unit_tb;
     return (slot == WIDTH - 1) || !input_chunk.slot_valid[slot+1];
   endfunction
 
+  // Both decoders against the hand-written entry, reported apart
+  function automatic void check_spec(logic [31:0] bits, offset_t offset, uop_t seen,
+                                     bit reference_illegal, uop_t reference);
+    uop_t want;
+    if (!spec_uop.exists(bits)) return;
+    spec_checked++;
+    want        = spec_uop[bits];
+    want.offset = offset;
+    if (seen !== want) begin
+      spec_mismatched++;
+      $display("specification %08h: design differs:%s", bits, field_differences(seen, want));
+    end
+    if (reference !== want || reference_illegal != spec_illegal[bits]) begin
+      spec_mismatched++;
+      $display("specification %08h: reference decoder differs (illegal %0d):%s", bits,
+               reference_illegal, field_differences(reference, want));
+    end
+  endfunction
+
   task automatic check_chunk(uop_chunk_t seen, expected_t want);
     aligned_chunk_t input_chunk;
     input_chunk = want.chunk;
@@ -262,6 +446,8 @@ module efe_decode_unit_tb;
         expected_uop = uop_t'(want.uop[slot]);
         checked_words++;
         if (want.illegal[slot] != 0) illegal_words++;
+        check_spec(input_chunk.instruction[slot], input_chunk.offset[slot], seen_uop,
+                   want.illegal[slot] != 0, expected_uop);
       end
 
       if (seen_uop !== expected_uop) begin
@@ -355,6 +541,8 @@ module efe_decode_unit_tb;
 
     for (int unsigned bits = 0; bits < 65536; bits++)
     if (bits[1:0] != 2'b11) words.push_back(32'(bits));
+    spec_entries();
+    foreach (spec_uop[bits]) if (bits[1:0] == 2'b11) words.push_back(bits);
     for (int unsigned index = 0; index < random_words; index++) begin
       logic [31:0] word;
       word      = ($urandom_range(0, 9) < 3) ? $urandom : structured_word();
@@ -419,7 +607,10 @@ module efe_decode_unit_tb;
              seed, checked_words, illegal_words, mismatched_words);
     $display("decode W=%0d seed %0d: %0d fault slots, %0d chunk errors", WIDTH, seed, fault_chunks,
              chunk_errors);
-    if (mismatched_words == 0 && chunk_errors == 0 && checked_words == words.size())
+    $display("decode W=%0d seed %0d: %0d checks of %0d hand-written encodings, %0d differences",
+             WIDTH, seed, spec_checked, spec_uop.num(), spec_mismatched);
+    if (mismatched_words == 0 && chunk_errors == 0 && checked_words == words.size() &&
+        spec_checked >= spec_uop.num() && spec_mismatched == 0)
       $display("PASS");
     else $error("FAIL");
     $finish;
