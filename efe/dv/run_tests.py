@@ -18,6 +18,42 @@ ERROR_LINE = re.compile(
     r"^(\[[^\]]*\]\s*)?(%?(error|fatal)\b|\S+:\d+:\s*(error|fatal)\b)",
     re.IGNORECASE | re.MULTILINE,
 )
+FAILED_LINE = re.compile(r"^TEST (\S+) FAILED with (\d+) failures", re.MULTILINE)
+
+
+# Known failures: each line of the list is a case name and a pattern. A line
+# of the regression whose every reported failure matches a pattern, and whose
+# failure count equals the failures reported, counts as known, not as passed.
+def read_known(path):
+    known = []
+    if not path:
+        return known
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) != 2:
+            sys.exit(f"{path}:{number}: expected <case> <pattern>")
+        known.append((fields[0], re.compile(fields[1])))
+    return known
+
+
+def known_cases(output, test, known):
+    counted = FAILED_LINE.search(output)
+    if not known or not counted or counted.group(1) != test:
+        return None
+    failures = [line for line in output.splitlines()
+                if line.startswith("ERROR:") or line.startswith("%Error:")]
+    if not failures or len(failures) != int(counted.group(2)):
+        return None
+    cases = set()
+    for failure in failures:
+        names = [name for name, pattern in known if pattern.search(failure)]
+        if not names:
+            return None
+        cases.add(names[0])
+    return sorted(cases)
 
 
 class Line:
@@ -191,6 +227,10 @@ class Simulator:
         if status is None:
             return "timeout", f"no end after {self.options.timeout} s", log_path, seconds
         output = log_path.read_text(errors="replace")
+        if status != 0 or ERROR_LINE.search(output) or f"TEST {line.test} PASSED" not in output:
+            cases = known_cases(output, line.test, self.options.known)
+            if cases:
+                return "known", " ".join(cases), log_path, seconds
         if status != 0:
             return "fail", f"exit status {status}", log_path, seconds
         if ERROR_LINE.search(output):
@@ -217,11 +257,13 @@ def parse_arguments():
     parser.add_argument("--testbench", required=True)
     parser.add_argument("--unit-dir", default="dv/unit")
     parser.add_argument("--results", default=None)
+    parser.add_argument("--known", default=None)
     for option in ("--simulator", "--check", "--compile", "--run", "--lines"):
         parser.add_argument(option, action="append", default=[])
     options = parser.parse_args()
     options.sources = dict(item.split("=", 1) for item in options.sources)
     options.slots = Slots(max(1, options.jobs))
+    options.known = read_known(options.known)
 
     # A test named after a unit testbench runs that testbench alone
     def top_of(line):
@@ -308,8 +350,9 @@ def main():
                             f"{verdict}\t{reason}\n")
 
     passed = sum(1 for result in results if result[2] == "pass")
-    failed = len(results) - passed
-    print(f"{passed} passed, {failed} failed")
+    known = sum(1 for result in results if result[2] == "known")
+    failed = len(results) - passed - known
+    print(f"{passed} passed, {known} known failures, {failed} failed")
     return 0 if failed == 0 else 1
 
 

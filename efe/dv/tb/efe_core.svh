@@ -67,6 +67,7 @@ class efe_core;
   bit              fault_stop;
   bit              have_last;
   ftq_pointer_t    last_ftq;
+  string           last_text;
   bit              have_committed;
   ftq_pointer_t    last_committed_ftq;
   privilege_e      fetch_privilege;
@@ -329,8 +330,9 @@ class efe_core;
     if (expected.exception == EXCEPTION_PAGE || expected.exception == EXCEPTION_ACCESS) begin
       seen.compressed = 1'b0;
       if (seen != want || slot.branch || slot.ras_underflow) begin
-        efe_fail($sformatf("PC 0x%016h: fetch-fault micro-op 0x%h has nonzero fields",
-                           slot.pc, slot.uop));
+        efe_fail($sformatf("PC 0x%016h: fetch-fault micro-op with branch %0b, underflow %0b,%s",
+                           slot.pc, slot.branch, slot.ras_underflow,
+                           efe_uop_difference(seen, want)));
       end
       return;
     end
@@ -401,8 +403,8 @@ class efe_core;
     end else if (fault_stop) begin
       efe_fail($sformatf("micro-op at 0x%016h delivered after a fetch fault", slot.pc));
     end else if (slot.pc != expected_next) begin
-      efe_fail($sformatf("micro-op at 0x%016h off the predicted path, expected 0x%016h",
-                         slot.pc, expected_next));
+      efe_fail($sformatf("micro-op at 0x%016h off the predicted path, expected 0x%016h after %s",
+                         slot.pc, expected_next, last_text));
     end
     if (have_last && slot.ftq_pointer != last_ftq && !ftq_older(last_ftq, slot.ftq_pointer)) begin
       efe_fail($sformatf("micro-op at 0x%016h has FTQ pointer %0d.%0d older than %0d.%0d",
@@ -411,6 +413,9 @@ class efe_core;
     end
     have_last = 1'b1;
     last_ftq  = slot.ftq_pointer;
+    last_text = $sformatf("0x%016h kind %s branch %0b taken %0b underflow %0b", slot.pc,
+                          slot.uop.branch_kind.name(), slot.branch, slot.record.predicted_taken,
+                          slot.ras_underflow);
 
     // Reference fields
     fetched       = efe_fetch_instruction(slot.pc, fetch_privilege);
@@ -494,6 +499,7 @@ class efe_core;
   endfunction
 
   function void note_restart(pc_t pc);
+    last_text       = $sformatf("a restart at cycle %0d", efe_cycle);
     restart_cycle   = efe_cycle;
     restart_pc      = pc;
     restart_waiting = 1'b1;
@@ -636,6 +642,8 @@ class efe_core;
     flush_after = 1'b0;
     budget      = random.chance(knobs.commit_stall_permille) ? 0
                                                              : random.range(1, knobs.commit_width);
+    // A refetch that the test asks for needs its micro-op uncommitted
+    if (refetch_requested) budget = 0;
     while (budget != 0 && window.size() != 0 && !program_done) begin
       entry = window[0];
       if (!entry.correct || entry.cycle >= efe_cycle || entry.record.trap) break;

@@ -88,6 +88,14 @@ class efe_assembler;
     half({3'b000, 1'(immediate >> 5), rd, 5'(immediate), 2'b01});
   endfunction
 
+  function void slli(logic [4:0] rd, logic [4:0] rs1, int shift);
+    word({6'b000000, 6'(shift), rs1, 3'b001, rd, 7'h13});
+  endfunction
+
+  function void jalr(logic [4:0] rd, logic [4:0] rs1, int immediate);
+    word({12'(immediate), rs1, 3'b000, rd, 7'h67});
+  endfunction
+
   function void c_nop();
     half(16'h0001);
   endfunction
@@ -113,6 +121,7 @@ endclass
 // Register numbers
 localparam logic [4:0] REG_RA  = 5'd1;
 localparam logic [4:0] REG_T0  = 5'd5;
+localparam logic [4:0] REG_T1  = 5'd6;
 localparam logic [4:0] REG_S1  = 5'd9;
 localparam logic [4:0] REG_A0  = 5'd10;
 localparam logic [4:0] REG_A1  = 5'd11;
@@ -203,5 +212,47 @@ function automatic pc_t efe_build_interrupt_loop(efe_assembler assembler, pc_t b
   assembler.at = function_start;
   assembler.c_addi(REG_A3, 1);
   assembler.word(32'h0000_8067);
+  return base;
+endfunction
+
+// Jumps to a non-canonical PC and to the top of the canonical range, where a
+// 32-bit instruction straddles into the non-canonical half. The handler
+// returns to the link address.
+function automatic pc_t efe_build_noncanonical_loop(efe_assembler assembler, pc_t base);
+  pc_t handler;
+  pc_t loop;
+  pc_t top_edge;
+  handler = base + 64'h100;
+  loop    = base + 64'h200;
+  top_edge    = 64'h0000_7FFF_FFFF_FFF8;
+
+  assembler.at = base;
+  assembler.lui(REG_T0, int'(handler >> 12));
+  assembler.addi(REG_T0, REG_T0, int'(handler & 64'hFFF));
+  assembler.csrw(12'h305, REG_T0);
+  assembler.lui(REG_S1, 1);
+  assembler.jal(5'd0, loop);
+
+  assembler.at = handler;
+  assembler.csrw(12'h341, REG_RA);
+  assembler.word(32'h3020_0073);
+
+  assembler.at = loop;
+  assembler.lui(REG_T0, 32'h12340);
+  assembler.slli(REG_T0, REG_T0, 32);
+  assembler.addi(REG_T0, REG_T0, 32'h100);
+  assembler.jalr(REG_RA, REG_T0, 0);
+  assembler.addi(REG_T1, 5'd0, 1);
+  assembler.slli(REG_T1, REG_T1, VA_BITS - 1);
+  assembler.addi(REG_T1, REG_T1, -8);
+  assembler.jalr(REG_RA, REG_T1, 0);
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, loop);
+  assembler.jal(5'd0, assembler.at);
+
+  assembler.at = top_edge;
+  assembler.addi(REG_A0, REG_A0, 1);
+  assembler.c_addi(REG_A1, 1);
+  assembler.addi(REG_A2, REG_A2, 1);
   return base;
 endfunction

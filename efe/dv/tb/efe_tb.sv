@@ -74,6 +74,7 @@ module efe_tb;
   efe_csr_driver   csr;
   efe_assembler    assembler;
   bit              running;
+  bit              keep_going;
   bit              program_loaded;
   int unsigned     edges_since_release;
   longint unsigned resets;
@@ -188,6 +189,7 @@ module efe_tb;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 100000;
     if (!$value$plusargs("program=%s", program_name)) program_name = "";
     if (!$value$plusargs("program_dir=%s", program_dir)) program_dir = "build/ref/programs";
+    keep_going = $test$plusargs("keep_going");
 `ifdef EFE_BUILD_NAME
     efe_build = `EFE_BUILD_NAME;
 `else

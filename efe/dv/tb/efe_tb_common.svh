@@ -9,7 +9,7 @@ int unsigned     efe_failures;
 longint unsigned efe_cycle;
 string           efe_build;
 
-localparam int unsigned FAILURES_SHOWN = 25;
+localparam int unsigned FAILURES_SHOWN = 200;
 
 function automatic void efe_fail(string message);
   efe_failures++;

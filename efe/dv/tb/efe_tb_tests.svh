@@ -58,7 +58,7 @@ task automatic run_program();
   forever begin
     @(posedge clk_i);
     if (core.program_done) break;
-    if (efe_failures != 0) begin
+    if (efe_failures >= FAILURES_SHOWN && !keep_going) begin
       if (failed_at == 0) failed_at = efe_cycle;
       if (efe_cycle > failed_at + 20) break;
     end
@@ -115,16 +115,36 @@ task automatic start_phase(pc_t loop, int index, logic [5:0] control);
   core.flush_request.invalidate = 1'b0;
 endtask
 
-task automatic throughput(pc_t loop, int cycles, output real iterations_per_cycle,
+// Statistics counters, read around a measured window for the log
+localparam int unsigned COUNTERS = 15;
+
+task automatic read_counters(output logic [CSR_DATA_W-1:0] values[COUNTERS]);
+  for (int i = 0; i < COUNTERS; i++) csr.read(CSR_ADDRESS_W'(12'h100 + 8 * i));
+  while (!csr.idle()) @(posedge clk_i);
+  for (int i = 0; i < COUNTERS; i++) begin
+    values[i] = csr.data.exists(CSR_ADDRESS_W'(12'h100 + 8 * i))
+                ? csr.data[CSR_ADDRESS_W'(12'h100 + 8 * i)] : '0;
+  end
+endtask
+
+task automatic throughput(string name, pc_t loop, int cycles, output real iterations_per_cycle,
                           output real uops_per_cycle);
-  longint unsigned hits;
-  longint unsigned uops;
+  longint unsigned       hits;
+  longint unsigned       uops;
+  logic [CSR_DATA_W-1:0] earlier[COUNTERS];
+  logic [CSR_DATA_W-1:0] later[COUNTERS];
+  string                 text;
+  read_counters(earlier);
   core.count_pc = loop;
   hits          = core.count_hits;
   uops          = core.delivered;
   wait_cycles(cycles);
   iterations_per_cycle = real'(core.count_hits - hits) / real'(cycles);
   uops_per_cycle       = real'(core.delivered - uops) / real'(cycles);
+  read_counters(later);
+  text = "";
+  for (int i = 0; i < COUNTERS; i++) text = {text, $sformatf(" %0d", later[i] - earlier[i])};
+  $display("counters over %0d cycles of %s (0x100 to 0x170):%s", cycles, name, text);
 endtask
 
 task automatic restart_latency(pc_t pc, int samples, output int low, output int high);
@@ -180,7 +200,7 @@ task automatic measure();
 
   // Trained one-block loop, next-block predictor on; the clear walk ends first
   wait_cycles(6000);
-  throughput(SHORT_LOOP, 1000, iterations, uops);
+  throughput("the one-block loop", SHORT_LOOP, 1000, iterations, uops);
   lost = (iterations > 0.0) ? 1.0 / iterations - 1.0 : 99.0;
   figure("cycles lost per taken branch held by the next-block predictor",
          $sformatf("%.2f", lost), "0", lost <= 0.02);
@@ -191,7 +211,7 @@ task automatic measure();
   // Same loop with the next-block predictor off: every block is an override
   start_phase(SHORT_LOOP, 1, CONTROL_ALL & ~CONTROL_NEXT_BLOCK);
   wait_cycles(600);
-  throughput(SHORT_LOOP, 900, iterations, uops);
+  throughput("the override loop", SHORT_LOOP, 900, iterations, uops);
   lost = (iterations > 0.0) ? 1.0 / iterations - 1.0 : 99.0;
   figure("cycles lost per override by the main predictors", $sformatf("%.2f", lost), "2",
          lost <= 2.02);
@@ -211,7 +231,7 @@ task automatic measure();
   // Chain of full lines joined by taken jumps, on the stream path
   start_phase(CHAIN_LOOP, 4, CONTROL_ALL);
   wait_cycles(1500);
-  throughput(CHAIN_LOOP, 1000, iterations, uops);
+  throughput("the chain", CHAIN_LOOP, 1000, iterations, uops);
   figure("stream path lines per cycle across taken branches",
          $sformatf("%.2f", iterations * CHAIN_BLOCKS), "1", iterations * CHAIN_BLOCKS >= 0.98);
   figure("output micro-ops per cycle", $sformatf("%.2f", uops), $sformatf("%0d", WIDTH),
@@ -220,7 +240,7 @@ task automatic measure();
   // Straight-line windows on the build path
   start_phase(STRAIGHT_LOOP, 5, CONTROL_ALL & ~CONTROL_UOP_CACHE);
   wait_cycles(800);
-  throughput(STRAIGHT_LOOP, 1000, iterations, uops);
+  throughput("the straight line", STRAIGHT_LOOP, 1000, iterations, uops);
   figure("build path windows per cycle", $sformatf("%.2f", uops / WIDTH), "1",
          uops / WIDTH >= 0.95);
   figure("build path micro-ops decoded per cycle", $sformatf("%.2f", uops),
@@ -228,29 +248,37 @@ task automatic measure();
 endtask
 
 // ----------------------------------------------------------------------------
-// Interrupts on a built loop
+// Interrupts, and fetch faults at non-canonical PCs, on built loops
 // ----------------------------------------------------------------------------
-task automatic interrupts();
-  pc_t entry;
+task automatic built_loop(bit noncanonical);
+  pc_t             entry;
+  longint unsigned failed_at;
   efe_iss_clear_memory();
-  entry = efe_build_interrupt_loop(assembler, 64'h1_2000);
+  if (noncanonical) entry = efe_build_noncanonical_loop(assembler, 64'h1_3000);
+  else entry = efe_build_interrupt_loop(assembler, 64'h1_2000);
   core.text_low           = 64'h1_0000;
   core.text_high          = 64'h2_0000;
   core.trace_loaded       = 1'b0;
-  core.interrupts_allowed = 1'b1;
-  knobs.interrupt_permille = 8;
+  core.interrupts_allowed = !noncanonical;
+  knobs.interrupt_permille = noncanonical ? 0 : 8;
   void'(efe_iss_reset(longint'(entry), 3));
   core.restart_program();
   program_loaded = 1'b1;
   release_reset();
-  while (efe_cycle < cycle_limit && efe_failures == 0) begin
+  failed_at = 0;
+  while (efe_cycle < cycle_limit) begin
     @(posedge clk_i);
+    if (efe_failures >= FAILURES_SHOWN && !keep_going) begin
+      if (failed_at == 0) failed_at = efe_cycle;
+      if (efe_cycle > failed_at + 20) break;
+    end
     if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
       efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
       break;
     end
   end
-  if (core.interrupts == 0) efe_fail("no interrupt was taken");
+  if (!noncanonical && core.interrupts == 0) efe_fail("no interrupt was taken");
+  if (noncanonical && core.trap_flushes < 4) efe_fail("fewer than four fetch-fault traps");
 endtask
 
 // ----------------------------------------------------------------------------
@@ -268,7 +296,8 @@ task automatic run_test();
       run_program();
     end
     "measure": measure();
-    "interrupt": interrupts();
+    "interrupt": built_loop(1'b0);
+    "noncanonical": built_loop(1'b1);
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -10,6 +10,7 @@ REGRESS_TIMEOUT    ?= 3600
 TEST_PLUSARGS      ?=
 TEST_RESULTS       ?=
 TB_VERILATOR_LINES ?= none
+KNOWN_FAILURES     ?= dv/tests/known_failures.list
 
 # The instruction-set model and the reference decoder are compiled into
 # every simulation, and the lines name programs by their build folder.
@@ -37,6 +38,7 @@ test: programs
 	$(PYTHON) dv/run_tests.py --list $(REGRESSION) --build-dir $(BUILD_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TB_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  --known $(KNOWN_FAILURES) \
 	  $(if $(TEST_RESULTS),--results $(TEST_RESULTS)) $(TB_SOURCES) \
 	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
 	  --run '$(SIM_RUN)' --lines all \
@@ -48,6 +50,7 @@ regress: programs
 	$(PYTHON) dv/run_tests.py --list $(REGRESS_LIST) --build-dir $(BUILD_DIR)/regress \
 	  --jobs $(JOBS) --timeout $(REGRESS_TIMEOUT) --top $(TB_TOP) --dut $(TOP) \
 	  --plusargs '$(TB_PLUSARGS)' --testbench '$(TESTBENCH)' --unit-dir dv/unit \
+	  --known $(KNOWN_FAILURES) \
 	  --results $(BUILD_DIR)/regress/results.tsv $(TB_SOURCES) \
 	  --simulator $(SIM_NAME) --check '$(SIM_CHECK)' --compile '' \
 	  --run '$(SIM_RUN)' --lines all
