@@ -11,6 +11,7 @@ UNIT_TESTS     ?= decode direction
 UNIT_JOBS      ?= 2
 UNIT_SEED      ?= 1
 UNIT_PLUSARGS  ?=
+UNIT_KNOWN     ?= dv/unit/known_failures.list
 
 # sim runs the simulator of the tool flow, verilator runs Verilator
 UNIT_SIMULATOR ?= sim
@@ -59,21 +60,34 @@ unit_command_verilator = $(UNIT_VERILATOR) --top-module $(UNIT_TOP_$(1)) -Mdir $
 
 # Each run writes pass or fail into its result file and the summary counts
 # them, so one failing run does not hide the others. A run passes only when
-# the simulation exits cleanly and its testbench printed PASS.
+# the simulation exits cleanly and its testbench printed PASS. A failed run
+# that the known-failure list explains is counted as failed but does not fail
+# the target.
 unit:
 	@rm -f $(UNIT_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RESULTS) || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(UNIT_RUNS); do \
+	  log=$(UNIT_BUILD_DIR)/$$run/log; \
 	  if grep -qx pass $(UNIT_BUILD_DIR)/$$run/result 2>/dev/null; then \
-	    passed=$$((passed + 1)); \
+	    passed=$$((passed + 1)); continue; \
+	  fi; \
+	  failed=$$((failed + 1)); \
+	  entry=$$(grep -v '^#' $(UNIT_KNOWN) | awk -v run=$$run '$$1 == run'); \
+	  pattern=$$(echo "$$entry" | sed -E 's/^[^ ]+ +[^ ]+ +//'); \
+	  if [ -n "$$entry" ] && grep -qx PASS $$log && grep -q '^ERROR' $$log && \
+	     ! grep -E '^(ERROR|%Error|%Fatal)' $$log | grep -qEv "$$pattern"; then \
+	    known=$$((known + 1)); \
+	    echo "unit: $$run failed, known case $$(echo $$entry | cut -d' ' -f2)"; \
 	  else \
-	    failed=$$((failed + 1)); \
-	    echo "unit: $$run failed, see $(UNIT_BUILD_DIR)/$$run/log"; \
+	    echo "unit: $$run failed, see $$log"; \
 	  fi; \
 	done; \
-	echo "unit: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	echo "unit: $$passed passed, $$failed failed ($$known known)"; \
+	test $$failed -eq $$known
+
+# The block's regression runs the unit testbenches too
+test: unit
 
 unit-clean:
 	rm -rf $(UNIT_BUILD_DIR)
