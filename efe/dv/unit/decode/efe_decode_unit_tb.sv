@@ -19,6 +19,7 @@ module efe_decode_unit_tb;
   localparam int unsigned FAULT_PERCENT = 1;
   localparam int unsigned HOLD_PERCENT = 20;
   localparam int unsigned IDLE_PERCENT = 10;
+  localparam int unsigned KILL_PER_MILLE = 5;
 
   // --------------------------------------------------------------------------
   // Unit under test
@@ -520,7 +521,9 @@ module efe_decode_unit_tb;
   // --------------------------------------------------------------------------
   // At each falling edge the output of the cycle is checked against the hold
   // of the cycle before, then the hold and the chunk of this cycle are set.
-  // Like F3, the testbench keeps its chunk unchanged while decode holds.
+  // Like F3, the testbench keeps its chunk unchanged while decode holds. A
+  // kill empties decode and F3, so no chunk is presented in its cycle and the
+  // words of the dropped chunks are sent again later.
   initial begin
     int unsigned    seed;
     int unsigned    random_words;
@@ -529,6 +532,9 @@ module efe_decode_unit_tb;
     uop_chunk_t     result_before;
     aligned_chunk_t next_chunk;
     expected_t      next_want;
+    logic           kill_before;
+    int unsigned    kills;
+    int unsigned    killed_words;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("random_words=%d", random_words)) random_words = RANDOM_WORDS;
@@ -550,10 +556,13 @@ module efe_decode_unit_tb;
       words.push_back(word);
     end
 
-    chunk       = '0;
-    kill        = '0;
-    hold        = 1'b0;
-    hold_before = 1'b0;
+    chunk        = '0;
+    kill         = '0;
+    hold         = 1'b0;
+    hold_before  = 1'b0;
+    kill_before  = 1'b0;
+    kills        = 0;
+    killed_words = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -567,8 +576,38 @@ module efe_decode_unit_tb;
         if (reported++ < REPORT_LIMIT) $display("cycle %0d: output changed under hold", cycle);
       end
 
-      // Output taken in this cycle
+      if (kill_before && result.valid) begin
+        chunk_errors++;
+        if (reported++ < REPORT_LIMIT) $display("cycle %0d: chunk left after a kill", cycle);
+      end
+
+      // Kill of both chunks
       hold = ($urandom_range(0, 99) < HOLD_PERCENT);
+      kill = '0;
+      if ($urandom_range(0, 999) < KILL_PER_MILLE) begin
+        kill.valid        = 1'b1;
+        kill.source       = kill_source_e'($urandom_range(0, 2));
+        kill.keep_pointer = ftq_pointer_t'($urandom);
+        kill.keep_none    = $urandom_range(0, 1);
+        kills++;
+        foreach (expected[index])
+        for (int slot = 0; slot < WIDTH; slot++)
+        if (expected[index].chunk.slot_valid[slot] && !faulting_slot(
+            expected[index].chunk, slot
+          )) begin
+          words.push_back(expected[index].chunk.instruction[slot]);
+          killed_words++;
+        end
+        expected.delete();
+        chunk         = '0;
+        hold_before   = 1'b0;
+        kill_before   = 1'b1;
+        result_before = result;
+        continue;
+      end
+      kill_before = 1'b0;
+
+      // Output taken in this cycle
       if (result.valid && !hold) begin
         if (expected.size() == 0) begin
           chunk_errors++;
@@ -605,11 +644,11 @@ module efe_decode_unit_tb;
 
     $display("decode W=%0d seed %0d: %0d encodings compared (%0d illegal), %0d mismatched", WIDTH,
              seed, checked_words, illegal_words, mismatched_words);
-    $display("decode W=%0d seed %0d: %0d fault slots, %0d chunk errors", WIDTH, seed, fault_chunks,
-             chunk_errors);
+    $display("decode W=%0d seed %0d: %0d fault slots, %0d kills, %0d chunk errors", WIDTH, seed,
+             fault_chunks, kills, chunk_errors);
     $display("decode W=%0d seed %0d: %0d checks of %0d hand-written encodings, %0d differences",
              WIDTH, seed, spec_checked, spec_uop.num(), spec_mismatched);
-    if (mismatched_words == 0 && chunk_errors == 0 && checked_words == words.size() &&
+    if (mismatched_words == 0 && chunk_errors == 0 && checked_words + killed_words == words.size() &&
         spec_checked >= spec_uop.num() && spec_mismatched == 0)
       $display("PASS");
     else $error("FAIL");
