@@ -71,6 +71,7 @@ package efe_direction_model_pkg;
     int unsigned allocations;
     int unsigned failed_allocations;
     int unsigned useful_clears;
+    int unsigned useful_clears_with_change;
 
     function new();
       for (int row = 0; row < BIMODAL_ENTRIES; row++) bimodal[row] = '{default: 2'd1};
@@ -318,6 +319,7 @@ package efe_direction_model_pkg;
           allocation_fails = (allocation_fails + 1) % 256;
           if (allocation_fails == 0) begin
             useful_clears++;
+            if (useful_changes.size() != 0) useful_clears_with_change++;
             useful_clear_all = 1'b1;
           end
         end

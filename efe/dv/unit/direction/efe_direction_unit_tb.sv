@@ -590,6 +590,8 @@ module efe_direction_unit_tb;
     $display(
       "direction model: %0d allocations, %0d failed, %0d useful clears, %0d discarded reads",
       model.allocations, model.failed_allocations, model.useful_clears, model.discarded_reads);
+    $display("direction model: %0d useful clears in a training that also set or cleared a bit",
+             model.useful_clears_with_change);
     if (mismatched == 0 && directed_failed == 0 && loop_failures == 0 && compared > 0)
       $display("PASS");
     else $error("FAIL");
