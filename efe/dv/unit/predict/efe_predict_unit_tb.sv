@@ -229,7 +229,7 @@ module efe_predict_unit_tb;
     #1;
     expect_starts("hold", '{'h100, 'h200, 'h200 + WINDOW_BYTES, 'h200 + 2 * WINDOW_BYTES});
 
-    // Conditional branch learned taken by the bimodal counter
+    // Conditional branch learned taken after a mispredict
     written.delete();
     restart_at('h300, saved, 1'b1);
     repeat (4) @(posedge clk);
@@ -271,14 +271,15 @@ module efe_predict_unit_tb;
       end
     end
 
-    // A mispredict allocates a tagged row that then provides
+    // The first mispredict allocated in table 0, so this one allocates in the
+    // next longer table when there is one
     train_block(seen, 1, KIND_CONDITIONAL, 1'b0, 'h300 + WINDOW_BYTES);
     written.delete();
     restart_at('h300, saved, 1'b1);
     repeat (4) @(posedge clk);
     #1;
     seen = find('h300);
-    if (seen.meta.direction.provider != TABLE_ID_W'(1)) begin
+    if (seen.meta.direction.provider != TABLE_ID_W'((TAGGED_TABLES > 1) ? 2 : 1)) begin
       $error("no tagged provider after a mispredict, provider %0d", seen.meta.direction.provider);
       errors++;
     end
