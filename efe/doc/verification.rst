@@ -212,3 +212,134 @@ bytes in memory when they are delivered. The directed accuracy tests of the
 loop exit, call depth and indirect target and the unit testbench of the
 direction predictor are not written. A predicted return target is not
 checked against a return-stack model.
+
+7. Unit testbenches
+===================
+
+The decoder and the direction predictor have testbenches of their own, each
+driving one unit through its ports. make unit builds and runs both on the
+large, small and formal builds with the simulator of the tool flow (or with
+Verilator when ``UNIT_SIMULATOR=verilator`` is given), and make test calls
+it. A run passes when the simulation ends without an error and its
+testbench prints ``PASS``. The target prints one line with the runs passed
+and failed, and fails unless every failed run is explained by an entry of
+``dv/unit/known_failures.list``. Such an entry only covers a run whose
+testbench printed ``PASS`` and whose every error line matches its pattern,
+so a mismatch against the reference or the model is never counted as
+known. The table lists the files.
+
+=============================================== ===========================================
+File                                            Contents
+=============================================== ===========================================
+``dv/unit/decode/efe_decode_unit_tb.sv``        decoder testbench
+``dv/unit/direction/efe_direction_model.sv``    cycle model of the direction predictor
+``dv/unit/direction/efe_direction_unit_tb.sv``  direction predictor testbench
+``dv/unit/unit.mk``                             make unit
+``dv/unit/known_failures.list``                 failures of open cases
+=============================================== ===========================================
+
+7.1 Decoder
+-----------
+
+``efe_decode`` receives aligned chunks of 1 to W instructions at random
+offsets in random windows. The words are every 16-bit encoding whose low
+bits are not 11 (49,152), 24 hand-written 32-bit encodings, and 120,000
+random 32-bit encodings from the seed. Of the random ones 30 % are uniform,
+and the others carry a valid major opcode with likely function fields and
+registers x0, x1 and x5 more often than the rest. The hold input is high in
+20 % of cycles, 10 % of cycles present no chunk, 1 % of chunks end with a
+fetch fault, and 0.5 % of cycles kill decode. Like the fetch unit, the
+testbench keeps a held chunk unchanged and presents none in a kill cycle.
+
+Every micro-op taken from the output is compared field by field with the
+reference decoder's for the same bits and offset, illegal ones included.
+The chunk's pointer, slot mask, last flag, end address and fault pass
+through unchanged, a held output stays unchanged, no output follows a kill,
+and every chunk leaves once. A fetch-fault micro-op must be zero except for
+its offset and compressed flag. The words of killed chunks are sent again,
+so each encoding is compared once. The 47 hand-written encodings (reserved
+and HINT compressed encodings, link registers, FENCE fields, SYSTEM
+encodings, CSR immediates, shifts, atomics and rounding modes) are also
+compared with micro-ops written from section 4 of the interface
+specification, and a difference is reported for each decoder apart. The
+bound checker ``efe_decode_checker`` runs in every run.
+
+7.2 Direction predictor
+-----------------------
+
+``efe_direction_model.sv`` models the unit cycle by cycle from section 3 of
+the prediction document: index and tag hashes, provider and alternate
+choice, direction and confidence, the four training rules with the 8-bit
+failure counter, discarded reads, and the timing of section 3.5. The folds
+are inputs of the unit and are driven directly. In every cycle after the
+first lookup has reached P2, both slots' direction and confidence and every
+field of the metadata are compared with the model. Training always carries
+the model's metadata, never the unit's. The bound checker
+``efe_direction_checker`` runs in every run. The table lists the tests, which
+run in this order after a reset and clear walk each.
+
+============== ============================================================================
+Test           Stimulus and check
+============== ============================================================================
+Allocation     one branch with alternating outcomes, so each training mispredicts. The
+               provider must move one table longer at each training, up to the longest,
+               and each new entry must hold counters 4 or 3 by its outcome.
+Useful         block A gets a table 0 entry that is right where the bimodal table is
+               wrong, so its useful bit is set. Block B hits the same table 0 row with
+               another tag and mispredicts. A must keep its entry and B must go to table
+               1 (or fail, with one table). After 255 more failed allocations A's bit is
+               still set, and the 256th clears it.
+Discard        a lookup whose bimodal row is written in its read cycle must see counters
+               of 1, and the next lookup the written row.
+Loop           a branch taken trips - 1 times and then not taken, trips from 2 to 16,
+               with the folds computed from its own outcomes. No mispredict is allowed
+               in the last 5 of 40 runs. In the formal build (one table of four rows)
+               loops of 2 to 4 trips are compared with the model only.
+Random         40,000 cycles: 24 block contexts sharing some PCs and folds, advance in
+               75 % of cycles with random lookups ignored while it is low, training of
+               each P2 result after 0 to 20 cycles with outcomes from each context's
+               bias, 15 % of cycles trained with random metadata, the tagged enable
+               toggled, and one reset in mid-traffic. During the clear walk that
+               follows, lookups prefer a context whose row the walk writes in that
+               cycle, so that its read is discarded.
+============== ============================================================================
+
+7.3 Results
+-----------
+
+The table gives the results of make unit with seed 1 on the simulator of
+the tool flow. The whole target took 11 s on 2 jobs.
+
+============== ======================================================== ===============
+Run            Compared                                                 Result
+============== ======================================================== ===============
+decode large   169,176 encodings, 0 mismatched, 0 hand-written          pass
+               differences
+decode small   169,176 encodings, 0 mismatched, 0 hand-written          pass
+               differences
+decode formal  169,176 encodings, 0 mismatched, 0 hand-written          pass
+               differences
+direction      60,581 results, 0 mismatched, 26 directed checks passed, failed (known)
+large          loops learned
+direction      58,535 results, 0 mismatched, 26 directed checks passed, failed (known)
+small          loops learned
+direction      41,380 results, 0 mismatched, 17 directed checks passed  failed (known)
+formal
+============== ======================================================== ===============
+
+Every direction run fails only on the bound checker's confidence assertion,
+which fires from the random start state before the first lookup reaches P2
+(see the block's known issues).
+
+7.4 Limits
+----------
+
+The decoder's kill is checked only for an empty output, not for
+front-end kills that could keep older chunks. The compressed flag of a
+fetch-fault micro-op is not checked. The direction model assumes four values
+that the prediction document leaves open, which the unit agrees with: useful
+bits are zero after reset, the useful-bit clear at a counter wrap wins over a
+useful bit set in the same training, the clear walk leaves useful bits
+unchanged, and with a bimodal provider the alternate is the bimodal
+direction. The folds of the global history are not checked here, because
+the unit takes them as inputs.

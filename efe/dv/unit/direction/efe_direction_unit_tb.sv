@@ -188,6 +188,16 @@ module efe_direction_unit_tb;
     repeat (cycles) tick(1'b0, random_pc(), random_history(), '0);
   endtask
 
+  // A context with a row that the walk writes in this cycle, so that its
+  // read is discarded
+  function automatic int walk_row_context(int unsigned row);
+    for (int id = 0; id < CONTEXTS; id++)
+    for (int table_id = 0; table_id < TAGGED_TABLES; table_id++)
+    if (tagged_index(contexts[id].pc, contexts[id].history, table_id) == row) return id;
+    for (int id = 0; id < CONTEXTS; id++) if (bimodal_index(contexts[id].pc) == row) return id;
+    return -1;
+  endfunction
+
   // Reset, then the clear walk over the largest table. Lookups during the
   // walk are made only when the tables hold known rows from an earlier walk.
   task automatic reset_and_clear(bit walk_lookups = 1'b0);
@@ -202,9 +212,10 @@ module efe_direction_unit_tb;
     for (int unsigned row = 0; row < CLEAR_ROWS; row++) begin
       clear.clear     = 1'b1;
       clear.clear_row = CLEAR_ROW_W'(row);
-      if (walk_lookups && $urandom_range(0, 1) == 0) begin
-        int unsigned id;
-        id = $urandom_range(0, CONTEXTS - 1);
+      if (walk_lookups && ($urandom_range(0, 1) == 0 || walk_row_context(row) >= 0)) begin
+        int id;
+        id = walk_row_context(row);
+        if (id < 0) id = $urandom_range(0, CONTEXTS - 1);
         tick(1'b1, contexts[id].pc, contexts[id].history, clear);
       end else begin
         tick(1'b0, random_pc(), random_history(), clear);
