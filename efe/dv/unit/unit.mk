@@ -51,7 +51,8 @@ unit_command_sim = $(subst {sources},$(call unit_files,$(1),$(2)),$(subst {top},
 unit_command_verilator = $(UNIT_VERILATOR) --top-module $(UNIT_TOP_$(1)) -Mdir $(3)/obj \
                          -o simulation $(call unit_files,$(1),$(2)) && \
                          $(3)/obj/simulation +verilator+seed+$(UNIT_SEED) \
-                         +verilator+rand+reset+2 $(unit_plusargs)
+                         +verilator+rand+reset+2 +verilator+error+limit+100000 \
+                         $(unit_plusargs)
 
 # ------------------------------------------------------------------------------
 # Targets
@@ -75,8 +76,8 @@ unit:
 	  failed=$$((failed + 1)); \
 	  entry=$$(grep -v '^#' $(UNIT_KNOWN) | awk -v run=$$run '$$1 == run'); \
 	  pattern=$$(echo "$$entry" | sed -E 's/^[^ ]+ +[^ ]+ +//'); \
-	  if [ -n "$$entry" ] && grep -qx PASS $$log && grep -q '^ERROR' $$log && \
-	     ! grep -E '^(ERROR|%Error|%Fatal)' $$log | grep -qEv "$$pattern"; then \
+	  if [ -n "$$entry" ] && grep -qx PASS $$log && grep -qE '(^ERROR|%Error)' $$log && \
+	     ! grep -E '(^ERROR|%Error|%Fatal)' $$log | grep -qEv "$$pattern"; then \
 	    known=$$((known + 1)); \
 	    echo "unit: $$run failed, known case $$(echo $$entry | cut -d' ' -f2)"; \
 	  else \

@@ -16,6 +16,9 @@ package efe_direction_model_pkg;
   typedef logic [BRANCH_SLOTS-1:0][BIMODAL_COUNTER_W-1:0] bimodal_row_t;
   typedef logic [BRANCH_SLOTS-1:0][TAGGED_COUNTER_W-1:0] counter_pair_t;
 
+  // Bimodal row as the clear walk writes it, and as a discarded read gives it
+  localparam bimodal_row_t BIMODAL_CLEAR = {BRANCH_SLOTS{BIMODAL_COUNTER_W'(1)}};
+
   // --------------------------------------------------------------------------
   // Index and tag
   // --------------------------------------------------------------------------
@@ -74,7 +77,7 @@ package efe_direction_model_pkg;
     int unsigned useful_clears_with_change;
 
     function new();
-      for (int row = 0; row < BIMODAL_ENTRIES; row++) bimodal[row] = '{default: 2'd1};
+      for (int row = 0; row < BIMODAL_ENTRIES; row++) bimodal[row] = BIMODAL_CLEAR;
       for (int table_id = 0; table_id < TAGGED_TABLES; table_id++)
         for (int row = 0; row < TAGGED_ENTRIES; row++) tagged_rows[table_id][row] = '0;
       reset();
@@ -100,9 +103,7 @@ package efe_direction_model_pkg;
 
       p2_meta = '0;
       p2_meta.bimodal_index = bimodal_index(p1_pc);
-      p2_meta.bimodal_counter = read_bimodal_discarded ? bimodal_row_t'(
-      '{default: 2'd1}
-      ) : read_bimodal;
+      p2_meta.bimodal_counter = read_bimodal_discarded ? BIMODAL_CLEAR : read_bimodal;
       provider = 0;
       alternate = 0;
       for (int table_id = 0; table_id < TAGGED_TABLES; table_id++) begin
@@ -216,7 +217,7 @@ package efe_direction_model_pkg;
 
       // Edge
       if (clear_write) begin
-        if (clear_row < BIMODAL_ENTRIES) bimodal[clear_row] = '{default: 2'd1};
+        if (clear_row < BIMODAL_ENTRIES) bimodal[clear_row] = BIMODAL_CLEAR;
         for (int table_id = 0; table_id < TAGGED_TABLES; table_id++)
         if (clear_row < TAGGED_ENTRIES) tagged_rows[table_id][clear_row] = '0;
       end
