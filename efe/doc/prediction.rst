@@ -134,7 +134,9 @@ History lengths      8 16 32 64   8 16 32 64   4         L_t
 
 A bimodal row holds one 2-bit counter per slot. A tagged row holds a valid
 bit, a ``K``-bit tag and one 3-bit counter per slot. Each tagged row also has
-one useful bit per slot, kept in flops. Counters are unsigned. A 2-bit
+one useful bit per slot, kept in flops because the periodic reset of
+section 3.4 clears all of them in one cycle. The useful bits are zero after
+reset. Counters are unsigned. A 2-bit
 counter predicts taken at 2 or 3 and is weak at 1 or 2. A 3-bit counter
 predicts taken at 4 to 7 and is weak at 3 or 4.
 
@@ -312,7 +314,8 @@ back and the depth shrinks. A return predicted at depth zero sets the block's
 ``ras_underflow``. A restart loads the saved pointer and depth and writes the
 saved top entry at the saved pointer, then applies section 2.4. With the
 return stack disabled a return takes its target from the block target
-buffer and nothing is pushed or popped.
+buffer and nothing is pushed or popped. The entries, pointer and depth are
+zero after reset.
 
 6.2 Indirect-target table
 -------------------------
