@@ -61,7 +61,8 @@ unit_command_verilator = $(UNIT_VERILATOR) --top-module $(UNIT_TOP_$(1)) -Mdir $
 
 # Each run writes pass or fail into its result file and the summary counts
 # them, so one failing run does not hide the others. A run passes only when
-# the simulation exits cleanly and its testbench printed PASS. A failed run
+# the simulation exits cleanly, its testbench printed PASS and no error was
+# printed, because Verilator goes on past an assertion here. A failed run
 # that the known-failure list explains is counted as failed but does not fail
 # the target.
 unit:
@@ -97,7 +98,7 @@ define unit_run_rule
 $(UNIT_BUILD_DIR)/$(1)-$(2)/result: $(filter %.sv %.c,$(UNIT_SOURCES_$(1)))
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@if ( $(call unit_command_$(UNIT_SIMULATOR),$(1),$(2),$$(@D)) ) > $$(@D)/log 2>&1 && \
-	    grep -qx PASS $$(@D)/log; then \
+	    grep -qx PASS $$(@D)/log && ! grep -qE '(^ERROR|%Error|%Fatal)' $$(@D)/log; then \
 	  echo pass > $$@; echo "unit: $(1)-$(2) passed"; \
 	else \
 	  echo fail > $$@; echo "unit: $(1)-$(2) failed"; \
