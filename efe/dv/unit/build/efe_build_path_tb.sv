@@ -138,6 +138,7 @@ module efe_build_path_tb;
   int unsigned moved_starts;
   int unsigned faults_checked;
   int unsigned empty_blocks;
+  int unsigned ideal_cycles;
 
   // Predecessor as the model sees it
   bit     model_stopped;
@@ -217,6 +218,7 @@ module efe_build_path_tb;
       expected.push_back(item);
     end
     expected[$].block_last = 1'b1;
+    ideal_cycles += (count + WIDTH - 1) / WIDTH + (count == 0);
     previous_carry = straddled & ~block.ends_taken;
     if (straddled) straddles_seen++;
   endtask
@@ -514,11 +516,6 @@ module efe_build_path_tb;
     void'($urandom(seed));
 
     fill_memory();
-    for (int window = 0; window < MEMORY_BYTES / WINDOW_BYTES; window++) begin
-      if ($urandom_range(0, 149) == 0) begin
-        faulting_window[MEMORY_BASE+WINDOW_BYTES*window] = 1'b1;
-      end
-    end
 
     csr_config       = '1;
     ftq_kill         = '0;
@@ -548,7 +545,27 @@ module efe_build_path_tb;
     if (latency != 6) fail($sformatf("latency %0d, target 6", latency));
     if (straddle_latency != 7) fail($sformatf("straddle latency %0d, target 7", straddle_latency));
 
+    // Throughput on sequential blocks with every answer a hit
+    // Each window should cost one cycle per W instructions, rounded up.
+    begin
+      int unsigned first_uop;
+      longint      first_cycle;
+      first_cycle   = cycle;
+      first_uop     = uops_checked;
+      ideal_cycles  = 0;
+      taken_percent = 0;
+      step(1'b1, 1'b0);
+      ideal_cycles = 0;
+      for (int count = 0; count < 4000; count++) step(1'b0, 1'b0);
+      $display("throughput: %0d micro-ops in 4000 cycles, %0d cycles at W per window pass",
+               uops_checked - first_uop, ideal_cycles);
+      if (ideal_cycles * 100 < 4000 * 95) fail("build path below one window pass per cycle");
+    end
+
     // Random traffic with kills, faults, holds and slow answers
+    for (int count = 0; count < 4; count++) begin
+      faulting_window[MEMORY_BASE+WINDOW_BYTES*$urandom_range(4, MEMORY_BYTES/WINDOW_BYTES-4)] = 1'b1;
+    end
     ready_percent = 80;
     hit_percent   = 60;
     hold_percent  = 15;
