@@ -66,8 +66,11 @@ module efe_btb
   // ==========================================================================
   // Ways
   // ==========================================================================
-  btb_entry_t [BTB_WAYS-1:0] read_entry;
-  logic       [BTB_WAYS-1:0] collision_q;
+  btb_entry_t [ BTB_WAYS-1:0] read_entry;
+  logic       [ BTB_WAYS-1:0] way_write_q;
+  logic       [ BTB_WAYS-1:0] collision;
+  logic       [BTB_SET_W-1:0] read_set_q;
+  logic       [BTB_SET_W-1:0] write_set_q;
 
   for (genvar way = 0; way < BTB_WAYS; way++) begin : g_way
     logic way_write;
@@ -88,15 +91,23 @@ module efe_btb
       .write_data_i   (write_entry_i)
     );
 
-    // A read of the set written in the same cycle is discarded
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        collision_q[way] <= 1'b0;
+        way_write_q[way] <= 1'b0;
       end else begin
-        collision_q[way] <= way_write && (write_set_i == read_set);
+        way_write_q[way] <= way_write;
       end
     end
   end
+
+  // A read of the set written in the same cycle is discarded. The sets are
+  // compared a cycle later, off the restart path into the read address.
+  always_ff @(posedge clk_i) begin
+    read_set_q  <= read_set;
+    write_set_q <= write_set_i;
+  end
+
+  assign collision = way_write_q & {BTB_WAYS{read_set_q == write_set_q}};
 
   // ==========================================================================
   // Round-robin way of each set
@@ -125,7 +136,7 @@ module efe_btb
 
     free_found = 1'b0;
     for (int way = 0; way < BTB_WAYS; way++) begin
-      way_valid_p1[way] = !collision_q[way] && read_entry[way].valid;
+      way_valid_p1[way] = !collision[way] && read_entry[way].valid;
       way_hit_p1[way]   = way_valid_p1[way] && (read_entry[way].tag == tag_p1_q);
     end
 

@@ -232,7 +232,7 @@ module efe_direction
   // Tables
   // ==========================================================================
   logic [BIMODAL_ROW_W-1:0] bimodal_read_row;
-  logic                     bimodal_collision_q;
+  logic                     bimodal_collision;
 
   efe_ram_1r1w #(
     .DEPTH (BIMODAL_ENTRIES),
@@ -248,17 +248,29 @@ module efe_direction
     .write_data_i   (bimodal_write_row)
   );
 
-  // A read of the row written in the same cycle is discarded
+  // A read of the row written in the same cycle is discarded. The rows are
+  // compared a cycle later, off the restart path into the read address.
+  logic                       bimodal_write_q;
+  logic [BIMODAL_INDEX_W-1:0] bimodal_write_index_q;
+  logic [BIMODAL_INDEX_W-1:0] bimodal_read_index_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bimodal_collision_q <= 1'b0;
+      bimodal_write_q <= 1'b0;
     end else begin
-      bimodal_collision_q <= bimodal_write && (bimodal_write_index == bimodal_read_index);
+      bimodal_write_q <= bimodal_write;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    bimodal_write_index_q <= bimodal_write_index;
+    bimodal_read_index_q  <= bimodal_read_index;
+  end
+
+  assign bimodal_collision = bimodal_write_q && (bimodal_write_index_q == bimodal_read_index_q);
+
   tagged_row_t [TAGGED_TABLES-1:0]                                       tagged_read_row;
-  logic        [TAGGED_TABLES-1:0]                                       tagged_collision_q;
+  logic        [TAGGED_TABLES-1:0]                                       tagged_collision;
   logic        [TAGGED_TABLES-1:0][TAGGED_ENTRIES-1:0][BRANCH_SLOTS-1:0] useful_q;
 
   for (genvar table_index = 0; table_index < TAGGED_TABLES; table_index++) begin : g_table
@@ -276,14 +288,24 @@ module efe_direction
       .write_data_i   (tagged_write_row[table_index])
     );
 
+    logic                      write_q;
+    logic [TAGGED_INDEX_W-1:0] write_index_q;
+    logic [TAGGED_INDEX_W-1:0] read_index_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        tagged_collision_q[table_index] <= 1'b0;
+        write_q <= 1'b0;
       end else begin
-        tagged_collision_q[table_index] <= tagged_write[table_index]
-          && (tagged_write_index[table_index] == tagged_read_index[table_index]);
+        write_q <= tagged_write[table_index];
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      write_index_q <= tagged_write_index[table_index];
+      read_index_q  <= tagged_read_index[table_index];
+    end
+
+    assign tagged_collision[table_index] = write_q && (write_index_q == read_index_q);
   end
 
   // Useful bits
@@ -315,14 +337,14 @@ module efe_direction
   logic            [ BRANCH_SLOTS-1:0]                        alternate_taken_p1;
   direction_slot_t [ BRANCH_SLOTS-1:0]                        direction_slot_p1;
 
-  assign bimodal_counter_p1 = bimodal_collision_q ? {BRANCH_SLOTS{BIMODAL_WEAK_NOT_TAKEN}}
+  assign bimodal_counter_p1 = bimodal_collision ? {BRANCH_SLOTS{BIMODAL_WEAK_NOT_TAKEN}}
                                                   : bimodal_read_row;
 
   always_comb begin
     logic alternate_found;
 
     for (int table_index = 0; table_index < TAGGED_TABLES; table_index++) begin
-      tagged_hit_p1[table_index] = tagged_enable_i && !tagged_collision_q[table_index]
+      tagged_hit_p1[table_index] = tagged_enable_i && !tagged_collision[table_index]
         && tagged_read_row[table_index].valid
         && (tagged_read_row[table_index].tag == tagged_tag_p1_q[table_index]);
       not_useful_p1[table_index] = ~|useful_q[table_index][tagged_index_p1_q[table_index]];

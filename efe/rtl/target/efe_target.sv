@@ -143,7 +143,7 @@ module efe_target
   // Indirect table
   // ==========================================================================
   indirect_entry_t read_entry;
-  logic            collision_q;
+  logic            collision;
 
   efe_ram_1r1w #(
     .DEPTH (INDIRECT_ENTRIES),
@@ -159,21 +159,33 @@ module efe_target
     .write_data_i   (indirect_write_entry_i)
   );
 
-  // A read of the row written in the same cycle is discarded
+  // A read of the row written in the same cycle is discarded. The rows are
+  // compared a cycle later, off the restart path into the read address.
+  logic                        write_q;
+  logic [INDIRECT_INDEX_W-1:0] write_index_q;
+  logic [INDIRECT_INDEX_W-1:0] read_index_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      collision_q <= 1'b0;
+      write_q <= 1'b0;
     end else begin
-      collision_q <= indirect_write_i && (indirect_write_index_i == read_index);
+      write_q <= indirect_write_i;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    write_index_q <= indirect_write_index_i;
+    read_index_q  <= read_index;
+  end
+
+  assign collision = write_q && (write_index_q == read_index_q);
 
   // ==========================================================================
   // P2 registers
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      indirect_valid_p2_o  <= read_entry.valid && !collision_q;
+      indirect_valid_p2_o  <= read_entry.valid && !collision;
       indirect_target_p2_o <= read_entry.target;
       indirect_index_p2_o  <= index_p1_q;
     end
