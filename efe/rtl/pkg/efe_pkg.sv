@@ -394,6 +394,9 @@ package efe_pkg;
   // straddle), window_end the end of the block's aligned fetch window, and
   // end_offset the half-word offset of the last instruction start that the
   // prediction lets into the block (taken slot, else the window's last).
+  // end_pending marks a block handed to fetch before its prediction is
+  // written. Its end_offset and ends_taken then come once, later, as a
+  // block_end_t.
   typedef struct packed {
     logic         valid;
     ftq_pointer_t pointer;
@@ -402,7 +405,15 @@ package efe_pkg;
     logic         ends_taken;
     privilege_e   privilege;
     epoch_t       epoch;
+    logic         end_pending;
   } block_handout_t;
+
+  typedef struct packed {
+    logic         valid;
+    ftq_pointer_t pointer;
+    offset_t      end_offset;
+    logic         ends_taken;
+  } block_end_t;
 
   // --------------------------------------------------------------------------
   // Micro-ops of one block on their way to the queue
