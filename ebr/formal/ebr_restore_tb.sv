@@ -590,6 +590,12 @@ module ebr_restore_tb
   logic                   invariant_checkpoints;
   logic                   invariant_covers;
   logic                   invariant_walker;
+  logic                   covers_pointer;
+  logic                   covers_owned;
+  logic [TAGS-1:0]        covers_tag_bad;
+  logic                   walker_block;
+  logic                   walker_base;
+  logic                   walker_walk;
 
   // Tag window and ROB window
   always_comb begin
@@ -791,7 +797,8 @@ module ebr_restore_tb
       invariant_checkpoints = 1'b0;
     end
 
-    invariant_covers = 1'b1;
+    // Covering pointer
+    covers_pointer = 1'b1;
     if (u_checkpoint_store.pointer_q.valid &&
         owner_live(u_checkpoint_store.pointer_q.owner, live_q, wrap_q) &&
         (!u_checkpoint_store.checkpoint_valid_q[u_checkpoint_store.pointer_q.id] ||
@@ -799,7 +806,7 @@ module ebr_restore_tb
          u_checkpoint_store.pointer_q.owner ||
          (ROB_INDEX_W + 1)'(u_checkpoint_store.replay_count_q) + 1'b1 !=
          rob_distance(tag_rob_q[u_checkpoint_store.pointer_q.owner.index], rob_tail_q))) begin
-      invariant_covers = 1'b0;
+      covers_pointer = 1'b0;
     end
 
     // The pointer names a tag handed out at most REPLAY_MAX branches ago,
@@ -812,8 +819,15 @@ module ebr_restore_tb
          (TAG_INDEX_W + 1)'(u_checkpoint_store.replay_count_q) ||
          tag_offset(u_checkpoint_store.pointer_q.owner, next_tag_q) >
          (TAG_INDEX_W + 1)'(REPLAY_MAX + 1))) begin
-      invariant_covers = 1'b0;
+      covers_pointer = 1'b0;
     end
+    if (u_checkpoint_store.checkpoint_valid_q == '1 && !block &&
+        !(u_checkpoint_store.pointer_q.valid &&
+          owner_live(u_checkpoint_store.pointer_q.owner, live_q, wrap_q))) begin
+      covers_pointer = 1'b0;
+    end
+
+    covers_owned = 1'b1;
     for (int id = 0; id < CHECKPOINTS; id++) begin
       if (u_checkpoint_store.checkpoint_valid_q[id] &&
           owner_live(u_checkpoint_store.checkpoint_owner_q[id], live_q, wrap_q) &&
@@ -822,15 +836,11 @@ module ebr_restore_tb
            tag_cover_q[u_checkpoint_store.checkpoint_owner_q[id].index] !=
            cover_t'{valid: 1'b1, id: CHECKPOINT_W'(id),
                     owner: u_checkpoint_store.checkpoint_owner_q[id], replay: '0})) begin
-        invariant_covers = 1'b0;
+        covers_owned = 1'b0;
       end
     end
-    if (u_checkpoint_store.checkpoint_valid_q == '1 && !block &&
-        !(u_checkpoint_store.pointer_q.valid &&
-          owner_live(u_checkpoint_store.pointer_q.owner, live_q, wrap_q))) begin
-      invariant_covers = 1'b0;
-    end
 
+    covers_tag_bad = '0;
     for (int index = 0; index < TAGS; index++) begin
       tag_t   tag;
       cover_t covering;
@@ -838,7 +848,7 @@ module ebr_restore_tb
       tag.index = TAG_INDEX_W'(index);
       covering  = tag_cover_q[index];
       if (live_q[index] && covering.replay > REPLAY_W'(REPLAY_MAX + 1)) begin
-        invariant_covers = 1'b0;
+        covers_tag_bad[index] = 1'b1;
       end
       // A branch renamed after a checkpoint that is still owned is covered
       // by it
@@ -848,13 +858,13 @@ module ebr_restore_tb
         if (live_q[index] && u_checkpoint_store.checkpoint_valid_q[id] &&
             owner_live(owner, live_q, wrap_q) && !tag_older(tag, owner) &&
             !(covering.valid && covering.id == CHECKPOINT_W'(id) && covering.owner == owner)) begin
-          invariant_covers = 1'b0;
+          covers_tag_bad[index] = 1'b1;
         end
       end
       if (live_q[index] && covering.valid &&
           (covering.replay > REPLAY_W'(REPLAY_MAX) ||
            tag_offset(covering.owner, tag) > (TAG_INDEX_W + 1)'(covering.replay))) begin
-        invariant_covers = 1'b0;
+        covers_tag_bad[index] = 1'b1;
       end
       if (live_q[index] && covering.valid && owner_live(covering.owner, live_q, wrap_q) &&
           !tag_older(tag, covering.owner) &&
@@ -862,20 +872,24 @@ module ebr_restore_tb
            u_checkpoint_store.checkpoint_owner_q[covering.id] != covering.owner ||
            (ROB_INDEX_W + 1)'(covering.replay) !=
            rob_distance(tag_rob_q[covering.owner.index], tag_rob_q[index]))) begin
-        invariant_covers = 1'b0;
+        covers_tag_bad[index] = 1'b1;
       end
     end
+
+    invariant_covers = covers_pointer && covers_owned && covers_tag_bad == '0;
   end
 
   // Restore engine
   always_comb begin
-    invariant_walker = (block == (u_walker.state_q != 2'd0)) && !(block && restore.valid) &&
-                       (pending_restore_q == (block || restore.valid));
+    walker_block = (block == (u_walker.state_q != 2'd0)) && !(block && restore.valid) &&
+                   (pending_restore_q == (block || restore.valid));
     if (u_walker.state_q != 2'd0 &&
         (!pending_restore_q || pending_flush_q ||
          rob_tail_q != rob_add(pending_rob_q, (ROB_INDEX_W + 1)'(1)))) begin
-      invariant_walker = 1'b0;
+      walker_block = 1'b0;
     end
+
+    walker_base = 1'b1;
     if (u_walker.state_q == 2'd1 &&
         (u_walker.winner_rob_q != pending_rob_q ||
          u_walker.base_length_k > (ROB_INDEX_W + 1)'(ROB_ENTRIES) ||
@@ -884,8 +898,10 @@ module ebr_restore_tb
                     entry_log_q) != pending_map_q ||
          replay_head(u_walker.base_head_k, u_walker.base_start_k, u_walker.base_length_k,
                      entry_log_q) != pending_head_q)) begin
-      invariant_walker = 1'b0;
+      walker_base = 1'b0;
     end
+
+    walker_walk = 1'b1;
     if (u_walker.state_q == 2'd2 &&
         (u_walker.walk_remaining_q == '0 ||
          u_walker.walk_remaining_q > (ROB_INDEX_W + 1)'(ROB_ENTRIES) ||
@@ -894,11 +910,13 @@ module ebr_restore_tb
                     entry_log_q) != pending_map_q ||
          replay_head(u_walker.work_head_q, u_walker.walk_pointer_q, u_walker.walk_remaining_q,
                      entry_log_q) != pending_head_q)) begin
-      invariant_walker = 1'b0;
+      walker_walk = 1'b0;
     end
     if (u_walker.state_q == 2'd3) begin
-      invariant_walker = 1'b0;
+      walker_block = 1'b0;
     end
+
+    invariant_walker = walker_block && walker_base && walker_walk;
   end
 
   // Invariant split
@@ -942,6 +960,14 @@ module ebr_restore_tb
     restore_watched[11] = !chain_tags_bad[watched_index_q];
     restore_watched[12] = !rob_pairs_bad[watched_index_q];
   end
+
+  // Finer split of the covering and walker terms, asserted one part at a
+  // time while the whole terms stay assumed
+  logic [5:0] restore_part;
+
+  assign restore_part = {walker_walk, walker_base, walker_block,
+                         !covers_tag_bad[TAG_INDEX_W'(watched_index_q)], covers_owned,
+                         covers_pointer};
 `else
   assign restore_watched = restore_now;
 `endif
@@ -1008,6 +1034,13 @@ module ebr_restore_tb
   invariant_walker_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active |-> invariant_walker);
 `else
+`ifdef EBR_RESTORE_LENGTH
+  function automatic logic length_selected(input logic [ROB_INDEX_W:0] length);
+    return (`EBR_RESTORE_LENGTH < 9) ? length == (ROB_INDEX_W + 1)'(`EBR_RESTORE_LENGTH)
+                                     : length >= (ROB_INDEX_W + 1)'(9);
+  endfunction
+`endif
+
   // ==========================================================================
   // Environment rules
   // ==========================================================================
@@ -1031,6 +1064,19 @@ module ebr_restore_tb
       assume (restore_held_q == '1);
 `endif
       assert (restore_watched[`EBR_RESTORE_SELECT]);
+`endif
+`ifdef EBR_RESTORE_PART
+      assume (restore_held_q == '1);
+`ifdef EBR_RESTORE_LENGTH
+      // One replay length per task, so that each replay unrolls to a
+      // constant number of log entries. Length 9 stands for 9 and more.
+      if ((`EBR_RESTORE_PART == 4 && length_selected(u_walker.base_length_k)) ||
+          (`EBR_RESTORE_PART == 5 && length_selected(u_walker.walk_remaining_q))) begin
+        assert (restore_part[`EBR_RESTORE_PART]);
+      end
+`else
+      assert (restore_part[`EBR_RESTORE_PART]);
+`endif
 `endif
 `ifdef EBR_RESTORE_COVER
       cover (walk_done && walk_checkpoint_q && walk_length_q == (ROB_INDEX_W + 1)'(REPLAY_MAX));

@@ -13,7 +13,9 @@ FORMAL_TASKS      ?= lemmas inv_reset inv_idle inv_setup inv_tag_range inv_rob_e
 RESTORE_TASKS     ?= restore_map restore_tags restore_rob restore_rob_tags restore_rob_links \
                      restore_rob_pairs \
                      restore_log restore_chain restore_chain_tags restore_rename \
-                     restore_checkpoints restore_covers restore_walker restore_depth
+                     restore_checkpoints restore_covers_pointer restore_covers_owned \
+                     restore_covers_tags restore_walker_block restore_walker_base \
+                     restore_walker_walk restore_depth
 FORMAL_JOBS       ?= $(JOBS)
 FORMAL_SIM_SEEDS  ?= 1 2 3 4
 FORMAL_SIM_CYCLES ?= 20000
