@@ -128,10 +128,15 @@ module efe_top
     .predict_csr_events_o    (predict_events)
   );
 
-  // Training joins here once its unit is in the build
-  assign train_predict_update   = '0;
-  assign train_predict_clearing = 1'b0;
-  assign train_ftq_ready        = 1'b1;
+  efe_train u_train (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_sync_n),
+    .csr_config_i            (csr_config),
+    .ftq_train_entry_i       (ftq_train_entry),
+    .train_ftq_ready_o       (train_ftq_ready),
+    .train_predict_update_o  (train_predict_update),
+    .train_predict_clearing_o(train_predict_clearing)
+  );
 
   // ==========================================================================
   // Fetch target queue
