@@ -143,6 +143,24 @@ module efe_uop_queue
     end
   end
 
+  // Control-transfer kind as the check sees it. A fetch-fault micro-op holds
+  // zeros, which read as a conditional branch, so it counts as no transfer.
+  branch_kind_e [WIDTH-1:0] kind;
+  logic         [WIDTH-1:0] fault_slot;
+
+  always_comb begin
+    fault_slot = '0;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      if (chunk_fault && slot_valid[slot] && ((slot == WIDTH - 1) || !slot_valid[slot+1])) begin
+        fault_slot[slot] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      kind[slot] = (fault_slot[slot] || (uop[slot].unit != UNIT_BRANCH)) ? KIND_NONE
+                                                                         : uop[slot].branch_kind;
+    end
+  end
+
   // ==========================================================================
   // Branch check
   // ==========================================================================
@@ -170,20 +188,20 @@ module efe_uop_queue
       target[slot] = vpc_add(pc[slot], uop[slot].immediate);
       fall_through[slot] =
         vpc_add(pc[slot], uop[slot].compressed ? IMMEDIATE_W'(2) : IMMEDIATE_W'(4));
-      direct[slot]       = (uop[slot].branch_kind == KIND_CONDITIONAL)
-                         | (uop[slot].branch_kind == KIND_JUMP)
-                         | (uop[slot].branch_kind == KIND_CALL);
+      direct[slot]       = (kind[slot] == KIND_CONDITIONAL)
+                         | (kind[slot] == KIND_JUMP)
+                         | (kind[slot] == KIND_CALL);
       at_taken[slot] = entry.taken & (uop[slot].offset == taken_slot.offset);
-      matched_taken[slot] = at_taken[slot] & (uop[slot].branch_kind == taken_slot.kind);
+      matched_taken[slot] = at_taken[slot] & (kind[slot] == taken_slot.kind);
       covers_taken[slot]  = entry.taken
                           & (at_taken[slot]
                              | (~uop[slot].compressed & (uop[slot].offset + 1'b1 == taken_slot.offset)));
 
       // A jump, call or return that is not the predicted taken slot, and a
       // predicted taken slot with no transfer of its kind, both cut here
-      cut[slot] = slot_valid[slot]
-                & ((((uop[slot].branch_kind == KIND_JUMP) | (uop[slot].branch_kind == KIND_CALL)
-                     | (uop[slot].branch_kind == KIND_RETURN)) & ~matched_taken[slot])
+      cut[slot] = slot_valid[slot] & ~fault_slot[slot]
+                & ((((kind[slot] == KIND_JUMP) | (kind[slot] == KIND_CALL)
+                     | (kind[slot] == KIND_RETURN)) & ~matched_taken[slot])
                    | (covers_taken[slot] & ~matched_taken[slot]));
     end
   end
@@ -231,12 +249,12 @@ module efe_uop_queue
     redirect.valid      = take & (cut_any | target_wrong);
     redirect.pointer    = expected_q;
     redirect.offset     = cut_any ? cut_uop.offset : last_uop.offset;
-    redirect.kind       = cut_any ? cut_uop.branch_kind : last_uop.branch_kind;
+    redirect.kind       = cut_any ? kind[cut_slot] : kind[last_slot];
     redirect.compressed = cut_any ? cut_uop.compressed : last_uop.compressed;
     redirect.taken      = 1'b1;
     redirect.pc         = target[last_slot];
     if (cut_any) begin
-      case (cut_uop.branch_kind)
+      case (kind[cut_slot])
         KIND_JUMP, KIND_CALL: redirect.pc = target[cut_slot];
         KIND_RETURN:          redirect.pc = return_target;
         default: begin
@@ -261,15 +279,14 @@ module efe_uop_queue
     learn.valid   = take;
     learn.pointer = expected_q;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      if (keep[slot] && (uop[slot].branch_kind != KIND_NONE)
-          && (found < ACTUAL_COUNT_W'(BRANCH_SLOTS))) begin
+      if (keep[slot] && (kind[slot] != KIND_NONE) && (found < ACTUAL_COUNT_W'(BRANCH_SLOTS))) begin
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].valid = 1'b1;
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].offset = uop[slot].offset;
-        learn.findings.found[found[ACTUAL_COUNT_W-2:0]].kind = uop[slot].branch_kind;
+        learn.findings.found[found[ACTUAL_COUNT_W-2:0]].kind = kind[slot];
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].compressed = uop[slot].compressed;
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].taken =
-          matched_taken[slot] | (cut[slot] & (uop[slot].branch_kind != KIND_CONDITIONAL)
-                                 & (uop[slot].branch_kind != KIND_INDIRECT));
+          matched_taken[slot] | (cut[slot] & (kind[slot] != KIND_CONDITIONAL)
+                                 & (kind[slot] != KIND_INDIRECT));
         found = found + 1'b1;
       end
     end
@@ -278,7 +295,7 @@ module efe_uop_queue
       for (int slot = 0; slot < WIDTH; slot++) begin
         if (entry.slot[index].valid && keep[slot]
             && (((uop[slot].offset == entry.slot[index].offset)
-                 && (uop[slot].branch_kind != entry.slot[index].kind))
+                 && (kind[slot] != entry.slot[index].kind))
                 || (!uop[slot].compressed
                     && (uop[slot].offset + 1'b1 == entry.slot[index].offset)))) begin
           slot_mismatch = 1'b1;
@@ -289,7 +306,7 @@ module efe_uop_queue
     learn.findings.last         = chunk_last | cut_any;
     learn.findings.last_offset  = last_uop.offset;
     learn.findings.mispredicted = redirect.valid | slot_mismatch;
-    learn.findings.truncated    = (cut_any & ~redirect.taken) | (chunk_fault & keep[last_slot]);
+    learn.findings.truncated    = (cut_any & ~redirect.taken) | (|(fault_slot & keep));
     learn.findings.next_valid   = redirect.valid;
     learn.findings.next         = redirect.pc;
   end
@@ -317,14 +334,14 @@ module efe_uop_queue
       incoming[slot].pc = exact_pc(pc[slot], restart_vpc, restart_flagged, ftq_restart_pc_i);
       incoming[slot].uop = uop[slot];
       incoming[slot].ftq_pointer = expected_q;
-      incoming[slot].branch = uop[slot].branch_kind != KIND_NONE;
+      incoming[slot].branch = kind[slot] != KIND_NONE;
 
       // Exceptions
       if (uop[slot].unit == UNIT_ILLEGAL) begin
         incoming[slot].exception       = EXCEPTION_ILLEGAL;
         incoming[slot].exception_value = {{(PC_W - IMMEDIATE_W) {1'b0}}, uop[slot].immediate};
       end
-      if (chunk_fault && (SLOT_W'(slot) == last_slot) && !cut_any) begin
+      if (fault_slot[slot] && keep[slot]) begin
         incoming[slot].exception       = (decode_queue_chunk_i.fault == FAULT_PAGE) ? EXCEPTION_PAGE
                                                                                    : EXCEPTION_ACCESS;
         incoming[slot].exception_value =
@@ -334,7 +351,7 @@ module efe_uop_queue
 
       // Branch record
       incoming[slot].record.pc = incoming[slot].pc;
-      incoming[slot].record.kind = uop[slot].branch_kind;
+      incoming[slot].record.kind = kind[slot];
       incoming[slot].record.compressed = uop[slot].compressed;
       incoming[slot].record.folded_history = entry.record_fold;
       incoming[slot].record.frontend.history_pointer = HISTORY_POINTER_W'({
@@ -355,9 +372,9 @@ module efe_uop_queue
         incoming[slot].record.predicted_target = vpc_full(redirect.pc);
       end else if (matched_taken[slot]) begin
         incoming[slot].record.predicted_taken = 1'b1;
-        incoming[slot].record.predicted_target = direct[slot] ? vpc_full(target[slot]) :
-          vpc_full(entry.target);
-        incoming[slot].ras_underflow = entry.ras_underflow & (uop[slot].branch_kind == KIND_RETURN);
+        incoming[slot].record.predicted_target = direct[slot] ?
+          vpc_full(target[slot]) : (vpc_full(entry.target) & ~PC_W'(1));
+        incoming[slot].ras_underflow = entry.ras_underflow & (kind[slot] == KIND_RETURN);
       end
       if (!incoming[slot].branch) begin
         incoming[slot].record = '0;
