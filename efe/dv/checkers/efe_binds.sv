@@ -12,3 +12,4 @@ bind efe_direction efe_direction_checker u_direction_checker (.*);
 bind efe_target efe_target_checker u_target_checker (.*);
 bind efe_fetch efe_fetch_checker u_fetch_checker (.*);
 bind efe_decode efe_decode_checker u_decode_checker (.*);
+bind efe_train efe_train_checker u_train_checker (.*);

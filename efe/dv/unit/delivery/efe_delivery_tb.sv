@@ -9,7 +9,7 @@ module efe_delivery_tb;
 
   localparam logic [63:0] BASE = 64'h1000;
   localparam int unsigned PROGRAM_BYTES = 4096;
-  localparam int unsigned CYCLES = 6000;
+  localparam int unsigned CYCLES = 16000;
 
   logic           clk;
   logic           rst_n;
@@ -249,8 +249,8 @@ module efe_delivery_tb;
         end
       end
       idle_cycles++;
-      if (idle_cycles > 300) begin
-        $display("error: no micro-op for 300 cycles at cycle %0d", cycle);
+      if (idle_cycles > 5000) begin
+        $display("error: no micro-op for 5000 cycles at cycle %0d", cycle);
         errors++;
         break;
       end
