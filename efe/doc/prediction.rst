@@ -160,7 +160,8 @@ A tagged table hits when tagged tables are enabled, its row is valid, its
 tag equals the block's tag for that table, and the read was not discarded.
 The provider is the hitting table with the longest history, or the bimodal
 table when none hits. The alternate is the hitting table with the next
-longer history below the provider, or the bimodal table. Both slots take the
+longer history below the provider, or the bimodal table, which is also the
+alternate of a bimodal provider. Both slots take the
 same provider. A slot's direction is the provider's counter for the slot,
 and its confidence is low when that counter is weak. A discarded bimodal
 read gives counter 1 in both slots. A discarded tagged read is a miss.
@@ -194,7 +195,8 @@ cycle.
 #. Failed allocation: when a mispredicted block has a longer table but none
    was free, an 8-bit counter (zero after reset) is incremented. The failure
    that wraps it from 255 to 0 clears every useful bit of every table in the
-   same cycle.
+   same cycle, and this clear wins over a useful bit that rule 2 would write
+   in that cycle.
 
 The bimodal table is not updated when a tagged table provided. With tagged
 tables disabled at prediction the provider is bimodal, and with them
@@ -230,7 +232,8 @@ An update presented in a cycle is written at its end.
 The table lists the fields of ``direction_update_t``. An update with
 ``clear`` set writes bimodal row ``clear_row`` with counters of 1 and tagged
 row ``clear_row`` as all zeros, each only when the table has that row, and
-trains nothing.
+trains nothing. A row past a table's size writes nothing in that table, and
+the walk leaves the useful bits unchanged.
 
 ======================= ==================================================
 Field                   Meaning

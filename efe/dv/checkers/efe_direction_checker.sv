@@ -19,8 +19,18 @@ module efe_direction_checker
 );
 
   direction_meta_t meta;
+  logic            result_held_q;
 
   assign meta = direction_meta_p2_o;
+
+  // The P2 outputs hold a result only after the first advance
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_held_q <= 1'b0;
+    end else if (advance_i) begin
+      result_held_q <= 1'b1;
+    end
+  end
 
   known_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
