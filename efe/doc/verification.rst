@@ -125,22 +125,40 @@ Watchdog                       a commit at least every 5,000 cycles
 The tests are named lines in ``dv/tests/regression.list``, which make test
 runs on both builds. The table lists them.
 
-============= =========================================================================
-Test          Stimulus
-============= =========================================================================
-``random``    a random program of the reference generator (16- and 32-bit instructions,
-              every kind of control transfer), default rates
-``program``   a compiled program (recursion, jump table, pointer chasing, loop nest
-              across windows, privilege modes, Sv39 translation), default rates
-``storm``     as random, with early recoveries, refetches, quiet flushes and
-              invalidates several times as often and more misses
-``reset``     as random, with resets of 1 to 5 cycles in mid-traffic; after each the
-              core flushes to the next instruction to commit
-``interrupt`` a built loop with a call, a data-dependent branch and mixed lengths,
-              with interrupts taken before random correct-path instructions and
-              returned from by MRET
-``measure``   the target measurements of section 4 on built loops
-============= =========================================================================
+================== =========================================================================
+Test               Stimulus
+================== =========================================================================
+``random``         a random program of the reference generator (16- and 32-bit
+                   instructions, every kind of control transfer), default rates
+``program``        a compiled program (recursion, jump table, pointer chasing, loop nest
+                   across windows, privilege modes, Sv39 translation, code rewritten
+                   before FENCE.I), default rates
+``storm``          as random, with early recoveries, refetches, quiet flushes and
+                   invalidates several times as often and more misses
+``reset``          as random, with resets of 1 to 5 cycles in mid-traffic; after each
+                   the core flushes to the next instruction to commit
+``interrupt``      a built loop with a call, a data-dependent branch and mixed lengths,
+                   with interrupts taken before random correct-path instructions and
+                   returned from by MRET
+``noncanonical``   a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
+                   the canonical range, where a 32-bit instruction straddles into the
+                   non-canonical half
+``measure``        the target measurements of section 4 on built loops
+================== =========================================================================
+
+The compiled programs include one that rewrites three of its instructions
+before each FENCE.I (``self_modify``). The model runs stores when their
+micro-op is delivered, so memory can hold new bytes before the front end is
+flushed. A window that was answered with other bytes since the last
+invalidate, or whose bytes changed since its answer, may still be delivered
+with old bytes until the flush. A field mismatch in such a window is counted
+as a cover point instead of a failure.
+
+A failure whose message matches a pattern of ``dv/tests/known_failures.list``
+belongs to an open case of the README's known issues. A line whose every
+failure matches is reported as a known failure and does not fail make test,
+and any other failure, a failure count above the 200 printed, or a missing
+result line fails it.
 
 Long runs of every random program under three seeds, with their storm and
 reset variants, storms over the compiled programs and more interrupt seeds,
@@ -206,9 +224,8 @@ Memory side                     requests, answers, faults, cancels, cancelled re
 6. Limits
 =========
 
-The testbench does not write code in memory, so self-modifying code before
-FENCE.I is not run; fields of wrong-path micro-ops are checked against the
-bytes in memory when they are delivered. The directed accuracy tests of the
+Fields of a micro-op from a rewritten window are not compared until the next
+invalidate (section 3). The directed accuracy tests of the
 loop exit, call depth and indirect target and the unit testbench of the
 direction predictor are not written. A predicted return target is not
 checked against a return-stack model.
@@ -336,10 +353,7 @@ which fires from the random start state before the first lookup reaches P2
 
 The decoder's kill is checked only for an empty output, not for
 front-end kills that could keep older chunks. The compressed flag of a
-fetch-fault micro-op is not checked. The direction model assumes four values
-that the prediction document leaves open, which the unit agrees with: useful
-bits are zero after reset, the useful-bit clear at a counter wrap wins over a
-useful bit set in the same training, the clear walk leaves useful bits
-unchanged, and with a bimodal provider the alternate is the bimodal
-direction. The folds of the global history are not checked here, because
+fetch-fault micro-op is not checked. A useful-bit clear at a counter wrap
+that meets a useful-bit write of the same training occurred once, in the
+large run. The folds of the global history are not checked here, because
 the unit takes them as inputs.
