@@ -13,6 +13,7 @@ SYNTH_SCRIPT    := $(TOOLS_DIR)/synth.tcl
 SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
 SYNTH_THREADS   ?= 8
 SYNTH_UNIT_PATHS ?= $(SYNTH_UNIT_PATHS_$(SYNTH_TOP))
+SYNTH_MACROS    ?= fakeregfile_32x46 fakeram7_256x32
 
 # The small build keeps its tables in flops. The largest, the indirect-target
 # table of 256 x 64 bits, is over gatesyn's default memory limit of 4,096 bits.
@@ -42,6 +43,7 @@ synth:
 	set -o pipefail; \
 	SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_UNIT_PATHS='$(SYNTH_UNIT_PATHS)' \
+	SYNTH_MACROS='$(SYNTH_MACROS)' \
 	$(SYNTH_COMMAND) $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in $(SYNTH_REPORTS); do \

@@ -25,9 +25,17 @@ set libraries [list \
   $library_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   $library_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
   $library_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
-  $library_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $library_dir/fakeregfile_32x46.lib \
-  $library_dir/fakeram7_256x32.lib]
+  $library_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+# Macros of the block, named by the caller
+if {[info exists env(SYNTH_MACROS)] && $env(SYNTH_MACROS) ne ""} {
+  set macros $env(SYNTH_MACROS)
+} else {
+  set macros {fakeregfile_32x46 fakeram7_256x32}
+}
+foreach macro $macros {
+  lappend libraries $library_dir/$macro.lib
+}
 
 # Same barred cells as the platform: fractional drives, scan flops, clock gates
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
