@@ -300,7 +300,9 @@ Test           Stimulus and check
 ============== ============================================================================
 Allocation     one branch with alternating outcomes, so each training mispredicts. The
                provider must move one table longer at each training, up to the longest,
-               and each new entry must hold counters 4 or 3 by its outcome.
+               and each new entry must hold counters 4 or 3 by its outcome. Then the
+               tagged enable of the cycle in which the lookup leaves P1, not of its P0
+               cycle, must decide whether a table provides.
 Useful         block A gets a table 0 entry that is right where the bimodal table is
                wrong, so its useful bit is set. Block B hits the same table 0 row with
                another tag and mispredicts. A must keep its entry and B must go to table
@@ -336,11 +338,11 @@ decode small   169,176 encodings, 0 mismatched, 0 hand-written          pass
                differences
 decode formal  169,176 encodings, 0 mismatched, 0 hand-written          pass
                differences
-direction      60,581 results, 0 mismatched, 26 directed checks passed, failed (known)
+direction      60,590 results, 0 mismatched, 28 directed checks passed, failed (known)
 large          loops learned
-direction      58,535 results, 0 mismatched, 26 directed checks passed, failed (known)
+direction      58,540 results, 0 mismatched, 28 directed checks passed, failed (known)
 small          loops learned
-direction      41,380 results, 0 mismatched, 17 directed checks passed  failed (known)
+direction      41,383 results, 0 mismatched, 19 directed checks passed  failed (known)
 formal
 ============== ======================================================== ===============
 

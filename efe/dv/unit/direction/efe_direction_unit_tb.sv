@@ -294,6 +294,18 @@ module efe_direction_unit_tb;
       train(model.p2_meta, 2'b01, {1'b0, outcome});
       outcome = !outcome;
     end
+
+    // The enable of the cycle in which the lookup leaves P1 decides
+    tagged_enable = 1'b1;
+    tick(1'b1, pc, history, '0);
+    tagged_enable = 1'b0;
+    tick(1'b1, random_pc(), random_history(), '0);
+    check(meta_seen.provider == 0, $sformatf("enable off in P1: provider %0d", meta_seen.provider));
+    tick(1'b1, pc, history, '0);
+    tagged_enable = 1'b1;
+    tick(1'b1, random_pc(), random_history(), '0);
+    check(int'(meta_seen.provider) == TAGGED_TABLES, $sformatf(
+          "enable on in P1: provider %0d", meta_seen.provider));
   endtask
 
   // --------------------------------------------------------------------------
