@@ -54,6 +54,30 @@ SLANG_FLAGS       := -Wextra -Wpedantic -Werror
 SLANG_FLAGS       += -Wno-useless-cast
 
 # ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+SYNTH_TOP           := efe_top
+SYNTH_SDC           := syn/efe_top.sdc
+SYNTH_MACROS        := fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+SYNTH_UNITS_efe_top := efe_predict efe_btb efe_direction efe_target efe_train efe_ftq \
+                       efe_fetch efe_decode efe_uop_cache efe_uop_queue efe_csr
+
+# Instance prefix of each unit in the flattened netlist, as module and prefix
+# pairs
+SYNTH_UNIT_PATHS_efe_top := efe_predict   u_predict.           efe_btb       u_predict.u_btb.       \
+                            efe_direction u_predict.u_direction. efe_target  u_predict.u_target.    \
+                            efe_train     u_train.             efe_ftq       u_ftq.                 \
+                            efe_fetch     u_fetch.             efe_decode    u_decode.              \
+                            efe_uop_cache u_uop_cache.         efe_uop_queue u_uop_queue.           \
+                            efe_csr       u_csr.
+
+# The small build keeps its tables in flops, the largest of them past the
+# default memory limit
+SYNTH_MEMORY_LIMIT := $(if $(filter small,$(SYNTH_BUILD)),65536)
+
+include $(TOOLS_DIR)/synth.mk
+
+# ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
 .PHONY: help lint lint-format format elab
@@ -63,6 +87,7 @@ help:
 	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator"
+	@echo "make synth    synthesis and timing (SYNTH_BUILD=large or small)"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS) formal)
