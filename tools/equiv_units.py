@@ -101,7 +101,7 @@ def parameter_value(text):
 # ------------------------------------------------------------------------------
 # Jobs
 # ------------------------------------------------------------------------------
-def job_file(golden_top, candidate_top, libraries, clocks, budget, threads):
+def job_file(golden_top, candidate_top, libraries, clocks, budget, threads, hints):
     quoted = ", ".join(f"'{clock}'" for clock in clocks)
     lines = [
         "input_paths:",
@@ -116,6 +116,7 @@ def job_file(golden_top, candidate_top, libraries, clocks, budget, threads):
         "coarse_cells: true",
         "control_rule: on",
         f"clock: [{quoted}]",
+        *(["hints: ['in/stages']"] if hints else []),
         f"budget_wall_s: {budget}",
         f"threads: {threads}",
         "report_json: 'equiv.json'",
@@ -168,6 +169,7 @@ def main():
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--budget", type=int, default=3600)
     parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--hints", type=Path)
     options = parser.parse_args()
 
     if not options.netlist.is_file():
@@ -222,8 +224,11 @@ def main():
     for job, folder, golden_top, candidate_top, _ in jobs:
         for library in options.lib:
             shutil.copy(library, folder / "in")
+        if options.hints:
+            shutil.copytree(options.hints, folder / "in" / "stages", dirs_exist_ok=True)
         (folder / "job.yaml").write_text(job_file(golden_top, candidate_top, options.lib,
-                                                  options.clock, options.budget, options.threads))
+                                                  options.clock, options.budget, options.threads,
+                                                  options.hints is not None))
 
     for failure in failures:
         print(f"equiv: FAIL {failure}")

@@ -139,14 +139,16 @@ pnr-check: pnr-layout
 # equiv_units.py proves the top with every unit a box, compared at its pins
 # like the macros, and then each unit alone against its own text, with the
 # control rule on in every job. PNR_EQUIV_NETLIST picks another netlist, such
-# as the synthesized one.
+# as the synthesized one, and PNR_EQUIV_ONLY runs the named jobs alone.
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR     ?= $(PNR_DIR)/equiv
+PNR_EQUIV_ONLY    ?=
 PNR_EQUIV         := $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(TOP) \
                      --file-list rtl/$(PNR_BUILD).f --dir $(PNR_EQUIV_DIR) \
                      --threads $(PNR_CORES) --budget $(PNR_EQUIV_BUDGET) \
                      $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
-                     $(addprefix --unit ,$(PNR_UNITS)) $(addprefix --clock ,$(PNR_CLOCKS))
+                     $(addprefix --unit ,$(PNR_UNITS)) $(addprefix --clock ,$(PNR_CLOCKS)) \
+                     $(addprefix --only ,$(PNR_EQUIV_ONLY))
 
 pnr-equiv: pnr-layout
 	rm -rf $(PNR_EQUIV_DIR)
