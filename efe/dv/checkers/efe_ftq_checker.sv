@@ -133,7 +133,7 @@ module efe_ftq_checker
   fetch_handout_live :
   assert property (ftq_fetch_block_o.valid |-> (ftq_distance(
     train_q, ftq_fetch_block_o.pointer
-  ) < live) || ((ftq_fetch_block_o.pointer == tail_q) && write_block))
+  ) < live) || (ftq_fetch_block_o.pointer == tail_q))
   else $error("fetch handed a block that is not in the FTQ");
 
 endmodule : efe_ftq_checker

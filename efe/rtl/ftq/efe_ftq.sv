@@ -166,6 +166,10 @@ module efe_ftq
     new_tail          = ftq_next(queue_ftq_redirect_i.pointer);
     kill.source       = KILL_FRONTEND;
     kill.keep_pointer = queue_ftq_redirect_i.pointer;
+    if (queue_ftq_redirect_i.refetch) begin
+      kill.keep_none = 1'b1;
+      new_tail       = queue_ftq_redirect_i.pointer;
+    end
     if (flush_valid) begin
       kill.source = KILL_FLUSH;
       if (commit_any_d) begin
@@ -222,8 +226,8 @@ module efe_ftq
     end else begin
       ftq_predict_restart_o.pc           = vpc_full(queue_ftq_redirect_i.pc);
       ftq_predict_restart_o.restore      = 1'b1;
-      ftq_predict_restart_o.slot         = restart_block.slot;
-      ftq_predict_restart_o.named        = 1'b1;
+      ftq_predict_restart_o.slot         = queue_ftq_redirect_i.refetch ? '0 : restart_block.slot;
+      ftq_predict_restart_o.named        = ~queue_ftq_redirect_i.refetch;
       ftq_predict_restart_o.named_offset = queue_ftq_redirect_i.offset;
       ftq_predict_restart_o.named_pc     = vpc_full(frontend_named);
       ftq_predict_restart_o.kind         = queue_ftq_redirect_i.kind;

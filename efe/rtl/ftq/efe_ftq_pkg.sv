@@ -101,9 +101,11 @@ package efe_ftq_pkg;
   // --------------------------------------------------------------------------
   // Branch check results
   // --------------------------------------------------------------------------
-  // Front-end redirect after the instruction at offset in block pointer
+  // Front-end redirect after the instruction at offset in block pointer, or
+  // with refetch set a restart of that block at its own start
   typedef struct packed {
     logic         valid;
+    logic         refetch;
     ftq_pointer_t pointer;
     offset_t      offset;
     vpc_t         pc;

@@ -194,22 +194,33 @@ module efe_uop_cache
       if (hit) begin
         advance = (l1_issued_q | issue) & known;
       end else begin
-        advance = known & ftq_cache_handout_ready_i;
+        advance = ftq_cache_handout_ready_i;
       end
     end
   end
 
   assign block_done    = advance & (~hit | covered);
   assign continue_line = advance & hit & ~covered;
-  assign handout_valid = l1_lookup & ~hit & known;
+  assign handout_valid = l1_lookup & ~hit;
+
+  // A restart PC that misses goes to fetch in its L1 cycle, before P2 has
+  // written its block, as a block that runs to the window end. The check
+  // cuts it at the predicted end, and the block is taken from the FTQ when
+  // P2 writes it.
+  logic         pending_take_q;
+  ftq_pointer_t pending_pointer_q;
+  logic         pending_take;
+
+  assign pending_take = pending_take_q & ftq_cache_block_i.valid
+                      & (ftq_cache_block_i.pointer == pending_pointer_q);
 
   always_comb begin
     cache_ftq_handout_o            = '0;
     cache_ftq_handout_o.valid      = handout_valid;
     cache_ftq_handout_o.pointer    = l1_pointer_q;
     cache_ftq_handout_o.start      = l1_address_q;
-    cache_ftq_handout_o.end_offset = end_offset;
-    cache_ftq_handout_o.ends_taken = ends_taken;
+    cache_ftq_handout_o.end_offset = known ? end_offset : OFFSET_W'(WINDOW_HALVES - 1);
+    cache_ftq_handout_o.ends_taken = known & ends_taken;
   end
 
   // ==========================================================================
@@ -243,10 +254,11 @@ module efe_uop_cache
   end
 
   assign take_next  = ~restart & (~l1_valid_q | block_done) & ftq_cache_block_i.valid
-                    & ~(l1_valid_q & ~l1_known_q & view_matches);
+                    & ~(l1_valid_q & ~l1_known_q & view_matches) & ~pending_take_q;
   assign next_start = correction_valid ? correction : ftq_cache_block_i.start;
 
-  assign cache_ftq_take_o = take_next | (l1_lookup & ~l1_known_q & view_matches);
+  assign cache_ftq_take_o = take_next | (l1_lookup & ~l1_known_q & view_matches)
+                          | (pending_take & ~restart);
 
   always_comb begin
     cache_ftq_start_o = '0;
@@ -472,6 +484,8 @@ module efe_uop_cache
       l1_issued_q           <= 1'b0;
       cursor_start_valid_q  <= 1'b0;
       cursor_start_q        <= '0;
+      pending_take_q        <= 1'b0;
+      pending_pointer_q     <= '0;
       previous_build_q      <= 1'b0;
       previous_sequential_q <= 1'b0;
       previous_path_build_q <= 1'b0;
@@ -532,7 +546,13 @@ module efe_uop_cache
         cursor_start_valid_q  <= 1'b0;
         previous_build_q      <= 1'b0;
         previous_sequential_q <= 1'b0;
+        pending_take_q        <= 1'b0;
+      end else if (pending_take) begin
+        pending_take_q        <= 1'b0;
+        previous_sequential_q <= ~ftq_cache_block_i.ends_taken;
       end else if (block_done) begin
+        pending_take_q        <= ~known;
+        pending_pointer_q     <= l1_pointer_q;
         cursor_start_valid_q  <= ~take_next & hit & ~ends_taken;
         cursor_start_q        <= line_end;
         previous_build_q      <= ~hit;

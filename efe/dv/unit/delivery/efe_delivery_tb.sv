@@ -138,6 +138,8 @@ module efe_delivery_tb;
   int unsigned cycle;
   int unsigned redirects;
   int unsigned flushes;
+  int unsigned flush_cycle;
+  logic        measuring;
 
   initial begin
     clk = 1'b0;
@@ -159,6 +161,8 @@ module efe_delivery_tb;
     idle_cycles     = 0;
     redirects       = 0;
     flushes         = 0;
+    measuring       = 1'b0;
+    flush_cycle     = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
@@ -223,11 +227,27 @@ module efe_delivery_tb;
         pending.delete();
         commit   = '0;
         redirect = '0;
-        expected = BASE;
+        expected    = BASE;
+        flush_cycle = cycle;
+        measuring   = 1'b1;
         flushes++;
       end
 
       @(posedge clk);
+
+      // Latency from a flush with invalidate, which always misses, to the
+      // first micro-op at the output
+      if (measuring && group[0].valid && !flush.valid) begin
+        $display("flush at cycle %0d: first micro-op at the output in cycle %0d", flush_cycle,
+                 cycle - flush_cycle);
+        // The clear walk after reset holds training, which fills the FTQ, so
+        // only flushes after it are measured
+        if ((flush_cycle > 5000) && (cycle - flush_cycle > 7)) begin
+          $display("error: miss latency %0d over 7", cycle - flush_cycle);
+          errors++;
+        end
+        measuring = 1'b0;
+      end
 
       // Group taken at this edge; with a redirect in the same cycle every
       // slot is younger than the named micro-op and the core drops it
