@@ -15,6 +15,7 @@ module efe_fetch
   output logic           fetch_ftq_ready_o,
   output logic           fetch_ftq_straddle_valid_o,
   output ftq_pointer_t   fetch_ftq_straddle_pointer_o,
+  input  block_end_t     ftq_fetch_end_i = '0,
   input  kill_t          ftq_kill_i,
 
   // Prefetch candidates
@@ -111,8 +112,26 @@ module efe_fetch
   logic                                      take_block;
   logic                                      request_load;
   window_tag_t                               request_tag;
+  block_end_t                                block_end;
+  logic                                      handout_end_now;
+  logic                                      last_end_now;
 
-  assign handout = ftq_fetch_block_i;
+  // End of a block handed over early
+  // An end that comes in the cycle its block is taken is merged into the
+  // request tag.
+  assign block_end       = ftq_fetch_end_i;
+  assign handout_end_now = block_end.valid & (block_end.pointer == ftq_fetch_block_i.pointer);
+  assign last_end_now    = block_end.valid & last_valid_q & (block_end.pointer == last_pointer_q);
+
+  always_comb begin
+    handout = ftq_fetch_block_i;
+    if (ftq_fetch_block_i.end_pending && handout_end_now) begin
+      handout.end_pending = 1'b0;
+      handout.end_offset  = block_end.end_offset;
+      handout.ends_taken  = block_end.ends_taken;
+    end
+  end
+
   assign handout_window = window_of(handout.start);
 
   assign handout_successor = last_valid_q & ~last_ends_taken_q &
@@ -142,7 +161,8 @@ module efe_fetch
       request_tag.window       = handout_window;
       request_tag.start_offset = handout.start.address[WINDOW_SHIFT-1:1];
       request_tag.end_offset   = handout.end_offset;
-      request_tag.ends_taken   = handout.ends_taken;
+      request_tag.ends_taken   = handout.ends_taken & ~handout.end_pending;
+      request_tag.end_known    = ~handout.end_pending;
     end
   end
 
@@ -186,19 +206,24 @@ module efe_fetch
       need_next_q  <= 1'b0;
     end else if (take_block) begin
       last_valid_q <= 1'b1;
-      need_next_q  <= (handout.end_offset == offset_t'(LAST_HALF));
+      need_next_q  <= handout.end_pending | (handout.end_offset == offset_t'(LAST_HALF));
     end else if (issue_extra) begin
       need_next_q <= 1'b0;
+    end else if (last_end_now) begin
+      need_next_q <= need_next_q & (block_end.end_offset == offset_t'(LAST_HALF));
     end
   end
 
+  // A block handed over early counts as not taken until its end comes
   always_ff @(posedge clk_i) begin
     if (take_block) begin
       last_pointer_q      <= handout.pointer;
       last_pointer_next_q <= ftq_next(handout.pointer);
       last_window_next_q  <= next_window(handout_window);
-      last_ends_taken_q   <= handout.ends_taken;
+      last_ends_taken_q   <= handout.ends_taken & ~handout.end_pending;
       last_privilege_q    <= handout.privilege;
+    end else if (last_end_now) begin
+      last_ends_taken_q <= block_end.ends_taken;
     end
   end
 
@@ -251,11 +276,25 @@ module efe_fetch
   assign following_fault_f2 = (fault_q[next_index] != FAULT_NONE);
   assign window_next_f2     = next_window(current_tag.window);
 
+  // End of the block
+  // An end that comes in the cycle of the pass is taken directly.
+  logic    current_end_now_f2;
+  logic    current_end_known_f2;
+  offset_t current_end_offset_f2;
+  logic    current_ends_taken_f2;
+
+  assign current_end_now_f2 = block_end.valid & (block_end.pointer == current_tag.pointer);
+  assign current_end_known_f2 = current_tag.end_known | current_end_now_f2;
+  assign current_end_offset_f2 = current_tag.end_known ? current_tag.end_offset :
+                                                         block_end.end_offset;
+  assign current_ends_taken_f2 = current_tag.end_known ? current_tag.ends_taken :
+                                                         block_end.ends_taken;
+
   // Start of the block
   // A sequential block whose predecessor straddled into its window starts
   // one half-word on.
-  assign moved_f2           = carry_q & current_tag.sequential;
-  assign start_offset_f2    = moved_f2 ? offset_t'(1) : current_tag.start_offset;
+  assign moved_f2 = carry_q & current_tag.sequential;
+  assign start_offset_f2 = moved_f2 ? offset_t'(1) : current_tag.start_offset;
 
   // Halves of the window, zero when it faulted
   always_comb begin
@@ -273,7 +312,7 @@ module efe_fetch
       long_f2[half]  = (current_halves[half][1:0] == 2'b11);
       begin_f2[half] = (offset_t'(half) == start_offset_f2);
       after_f2[half] = (offset_t'(half) > start_offset_f2);
-      admit_f2[half] = (offset_t'(half) <= current_tag.end_offset);
+      admit_f2[half] = (offset_t'(half) <= current_end_offset_f2);
     end
   end
 
@@ -292,8 +331,8 @@ module efe_fetch
 
   always_comb begin
     pass_f2 = '0;
-    pass_f2.valid        = current_ready_f2 & ~current_tag.extra & (~straddle_f2 | following_ready_f2) &
-                           ~stopped_q & ~kill;
+    pass_f2.valid        = current_ready_f2 & ~current_tag.extra & current_end_known_f2 &
+                           (~straddle_f2 | following_ready_f2) & ~stopped_q & ~kill;
     pass_f2.pointer = current_tag.pointer;
     pass_f2.window = current_tag.window;
     pass_f2.window_next = window_next_f2;
@@ -320,7 +359,7 @@ module efe_fetch
       carry_q   <= 1'b0;
       stopped_q <= 1'b0;
     end else if (pass_load_f2) begin
-      carry_q   <= straddle_f2 & ~current_tag.ends_taken;
+      carry_q   <= straddle_f2 & ~current_ends_taken_f2;
       stopped_q <= (pass_f2.fault != FAULT_NONE);
     end
   end
@@ -398,9 +437,30 @@ module efe_fetch
     end
   end
 
+  // Ends of blocks handed over early
+  // The distance from the head wraps at the buffer size before it is
+  // compared with the occupancy.
+  logic          [FETCH_BUFFER_WINDOWS-1:0] entry_end_now;
+  buffer_index_t                            entry_distance[FETCH_BUFFER_WINDOWS];
+
+  always_comb begin
+    for (int entry = 0; entry < FETCH_BUFFER_WINDOWS; entry++) begin
+      entry_distance[entry] = buffer_index_t'(entry) - head_q;
+      entry_end_now[entry]  = block_end.valid & ~tag_q[entry].extra & ~tag_q[entry].end_known &
+                              (tag_q[entry].pointer == block_end.pointer) &
+                              ({1'b0, entry_distance[entry]} < count_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (request_load) begin
-      tag_q[allocate_q] <= request_tag;
+    for (int entry = 0; entry < FETCH_BUFFER_WINDOWS; entry++) begin
+      if (request_load && (allocate_q == buffer_index_t'(entry))) begin
+        tag_q[entry] <= request_tag;
+      end else if (entry_end_now[entry]) begin
+        tag_q[entry].end_offset <= block_end.end_offset;
+        tag_q[entry].ends_taken <= block_end.ends_taken;
+        tag_q[entry].end_known  <= 1'b1;
+      end
     end
     if (answer_write) begin
       data_q[answer_q]  <= memory_fetch_answer_i.data;

@@ -25,7 +25,8 @@ package efe_fetch_pkg;
   // --------------------------------------------------------------------------
   // extra marks the second read of a block whose last instruction may
   // straddle, and sequential a block that starts at the window end of the
-  // block requested before it.
+  // block requested before it. end_known is clear until the end of a block
+  // handed over early has come.
   typedef struct packed {
     logic         extra;
     logic         sequential;
@@ -34,6 +35,7 @@ package efe_fetch_pkg;
     offset_t      start_offset;
     offset_t      end_offset;
     logic         ends_taken;
+    logic         end_known;
     epoch_t       epoch;
   } window_tag_t;
 
