@@ -7,33 +7,36 @@ module efe_fetch_checker
   import efe_pkg::*;
   import efe_fetch_pkg::*;
 (
-  input logic                                clk_i,
-  input logic                                rst_ni,
-  input block_handout_t                      ftq_fetch_block_i,
-  input logic                                fetch_ftq_ready_o,
-  input logic                                fetch_ftq_straddle_valid_o,
-  input kill_t                               ftq_kill_i,
-  input fetch_request_t                      fetch_memory_request_o,
-  input logic                                memory_fetch_ready_i,
-  input fetch_answer_t                       memory_fetch_answer_i,
-  input fetch_cancel_t                       fetch_memory_cancel_o,
-  input prefetch_t                           fetch_memory_prefetch_o,
-  input logic                                memory_fetch_prefetch_ready_i,
-  input csr_config_t                         csr_config_i,
-  input aligned_chunk_t                      fetch_decode_chunk_o,
-  input logic                                queue_build_hold_i,
-  input epoch_t                              epoch_q,
-  input logic           [BUFFER_COUNT_W-1:0] count_q,
-  input logic           [BUFFER_COUNT_W-1:0] unanswered_q,
-  input logic                                request_load,
-  input logic                                answer_take,
-  input logic                                stopped_q,
-  input boundary_pass_t                      pass_f2,
-  input logic                                pass_load_f2,
-  input logic                                moved_f2,
-  input logic                                pop_following,
-  input window_tag_t                         current_tag,
-  input window_tag_t                         following_tag
+  input logic                                      clk_i,
+  input logic                                      rst_ni,
+  input block_handout_t                            ftq_fetch_block_i,
+  input logic                                      fetch_ftq_ready_o,
+  input logic                                      fetch_ftq_straddle_valid_o,
+  input kill_t                                     ftq_kill_i,
+  input fetch_request_t                            fetch_memory_request_o,
+  input logic                                      memory_fetch_ready_i,
+  input fetch_answer_t                             memory_fetch_answer_i,
+  input fetch_cancel_t                             fetch_memory_cancel_o,
+  input prefetch_t                                 fetch_memory_prefetch_o,
+  input logic                                      memory_fetch_prefetch_ready_i,
+  input csr_config_t                               csr_config_i,
+  input aligned_chunk_t                            fetch_decode_chunk_o,
+  input logic                                      queue_build_hold_i,
+  input epoch_t                                    epoch_q,
+  input logic           [      BUFFER_COUNT_W-1:0] count_q,
+  input logic           [      BUFFER_COUNT_W-1:0] unanswered_q,
+  input logic                                      request_load,
+  input logic                                      answer_take,
+  input logic                                      stopped_q,
+  input boundary_pass_t                            pass_f2,
+  input logic                                      pass_load_f2,
+  input logic                                      moved_f2,
+  input logic                                      pop_following,
+  input window_tag_t                               current_tag,
+  input window_tag_t                               following_tag,
+  input block_end_t                                ftq_fetch_end_i,
+  input logic           [FETCH_BUFFER_WINDOWS-1:0] entry_end_now,
+  input logic                                      handout_end_now
 );
 
   default clocking checker_clock @(posedge clk_i);
@@ -56,9 +59,22 @@ module efe_fetch_checker
   else $error("fetch goes on after a fault");
 
   handout_start_admitted :
-  assert property (ftq_fetch_block_i.valid && fetch_ftq_ready_o |->
+  assert property (ftq_fetch_block_i.valid && !ftq_fetch_block_i.end_pending && fetch_ftq_ready_o |->
                    ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] <= ftq_fetch_block_i.end_offset)
   else $error("block handed over with its start past its last admitted offset");
+
+  // Every end names a block taken early and still waiting for it
+  end_lands :
+  assert property (ftq_fetch_end_i.valid && !kill |->
+                   (entry_end_now != '0) ||
+                   (handout_end_now && ftq_fetch_block_i.valid && ftq_fetch_block_i.end_pending &&
+                    fetch_ftq_ready_o))
+  else $error("block end names no block waiting for it");
+
+  end_known_at_f2 :
+  assert property (pass_load_f2 |-> current_tag.end_known || (ftq_fetch_end_i.valid &&
+                   ftq_fetch_end_i.pointer == current_tag.pointer))
+  else $error("block passed F2 before its end was known");
 
   // ==========================================================================
   // Requests
