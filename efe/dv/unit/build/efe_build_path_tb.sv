@@ -32,6 +32,7 @@ module efe_build_path_tb;
   logic           fetch_ftq_ready;
   logic           fetch_ftq_straddle_valid;
   ftq_pointer_t   fetch_ftq_straddle_pointer;
+  block_end_t     ftq_fetch_end;
   kill_t          ftq_kill;
   prefetch_t      ftq_fetch_prefetch;
   logic           fetch_ftq_prefetch_ready;
@@ -53,6 +54,7 @@ module efe_build_path_tb;
     .fetch_ftq_ready_o             (fetch_ftq_ready),
     .fetch_ftq_straddle_valid_o    (fetch_ftq_straddle_valid),
     .fetch_ftq_straddle_pointer_o  (fetch_ftq_straddle_pointer),
+    .ftq_fetch_end_i               (ftq_fetch_end),
     .ftq_kill_i                    (ftq_kill),
     .ftq_fetch_prefetch_i          (ftq_fetch_prefetch),
     .fetch_ftq_prefetch_ready_o    (fetch_ftq_prefetch_ready),
@@ -385,6 +387,17 @@ module efe_build_path_tb;
   ftq_pointer_t   ftq_pointer;
   longint         ftq_next_start;
   block_handout_t presented;
+  block_handout_t presented_real;
+  int             pending_percent;
+  int             end_delay;
+
+  // Ends of blocks taken before their prediction was known
+  typedef struct packed {
+    block_end_t block_end;
+    longint     due;
+  } scheduled_end_t;
+
+  scheduled_end_t scheduled_ends[$];
 
   function automatic longint random_target();
     return MEMORY_BASE + 64 + 2 * longint'($urandom_range(0, (MEMORY_BYTES - 256) / 2));
@@ -409,15 +422,40 @@ module efe_build_path_tb;
     end else begin
       presented.end_offset = offset_t'(LAST_HALF);
     end
+    // A block handed over early shows no end until its prediction is written
+    presented_real = presented;
+    if ($urandom_range(0, 99) < pending_percent) begin
+      presented.end_pending = 1'b1;
+      presented.end_offset  = offset_t'($urandom());
+      presented.ends_taken  = 1'($urandom());
+    end
   endtask
 
   task automatic handout_taken();
-    model_block(presented);
+    scheduled_end_t scheduled;
+    model_block(presented_real);
+    if (presented.end_pending) begin
+      scheduled.block_end.valid      = 1'b1;
+      scheduled.block_end.pointer    = presented_real.pointer;
+      scheduled.block_end.end_offset = presented_real.end_offset;
+      scheduled.block_end.ends_taken = presented_real.ends_taken;
+      scheduled.due                  = cycle + ((end_delay >= 0) ? end_delay :
+                                                $urandom_range(0, 3));
+      scheduled_ends.push_back(scheduled);
+    end
     ftq_pointer    = ftq_next(ftq_pointer);
-    ftq_next_start = presented.ends_taken ? random_target() :
-                                            window_base(longint'(presented.start.address)) +
-                                            WINDOW_BYTES;
+    ftq_next_start = presented_real.ends_taken ? random_target() :
+                                                 window_base(longint'(presented.start.address)) +
+                                                 WINDOW_BYTES;
     presented.valid = 1'b0;
+  endtask
+
+  // One end per cycle, the oldest due first
+  task automatic drive_end();
+    ftq_fetch_end = '0;
+    if (scheduled_ends.size() > 0 && scheduled_ends[0].due <= cycle) begin
+      ftq_fetch_end = scheduled_ends.pop_front().block_end;
+    end
   endtask
 
   // ==========================================================================
@@ -426,6 +464,7 @@ module efe_build_path_tb;
   // Inputs are driven at the falling edge, and the combinational ready is
   // read after they settle.
   longint kill_cycle;
+  int     idle_cycles;
   longint first_uop_cycle;
   bit     measuring;
 
@@ -454,11 +493,26 @@ module efe_build_path_tb;
       make_block();
     end
     ftq_fetch_block = ftq_kill.valid ? '0 : presented;
+    ftq_fetch_end   = '0;
     ftq_fetch_prefetch.valid   = ($urandom_range(0, 3) == 0);
     ftq_fetch_prefetch.address = pc_t'(random_target());
     memory_fetch_prefetch_ready = ($urandom_range(0, 1) == 0);
 
     #1;
+    // Watchdog: an expected micro-op must leave within a bounded time
+    if (decode_queue_chunk.valid || expected.size() == 0) idle_cycles = 0;
+    else idle_cycles++;
+    if (idle_cycles == 300) begin
+      fail($sformatf("no progress for 300 cycles with %0d micro-ops expected", expected.size()));
+      $display("  count %0d head %0d answered %b stopped %0d need_next %0d", u_fetch.count_q,
+               u_fetch.head_q, u_fetch.answered_q, u_fetch.stopped_q, u_fetch.need_next_q);
+      $display("  head tag extra %0d pointer %0d end_known %0d, next tag extra %0d pointer %0d known %0d, ends scheduled %0d",
+               u_fetch.current_tag.extra, u_fetch.current_tag.pointer, u_fetch.current_tag.end_known,
+               u_fetch.following_tag.extra, u_fetch.following_tag.pointer, u_fetch.following_tag.end_known,
+               scheduled_ends.size());
+      $display("  request %p ready %0d", fetch_memory_request, memory_fetch_ready);
+      $display("  presented %p", presented);
+    end
     if (decode_queue_chunk.valid && !queue_build_hold) begin
       if (measuring && first_uop_cycle < 0) first_uop_cycle = cycle;
       check_chunk(decode_queue_chunk);
@@ -470,9 +524,24 @@ module efe_build_path_tb;
         void'(expected_straddle.pop_front());
       end
     end
+    // The ready does not depend on the end port, so an end due in the cycle
+    // its block is taken is driven after the ready is read.
     if (ftq_fetch_block.valid && fetch_ftq_ready) handout_taken();
+    drive_end();
+    #1;
+    if (ftq_fetch_end.valid && $test$plusargs("trace_ends")) begin
+      $display("%0d end for %0d: entries %b handout %0d last %0d count %0d head %0d alloc %0d load %0d",
+               cycle, ftq_fetch_end.pointer, u_fetch.entry_end_now, u_fetch.handout_end_now,
+               u_fetch.last_end_now, u_fetch.count_q, u_fetch.head_q, u_fetch.allocate_q,
+               u_fetch.request_load);
+      for (int entry = 0; entry < FETCH_BUFFER_WINDOWS; entry++) begin
+        $display("    entry %0d pointer %0d extra %0d known %0d", entry, u_fetch.tag_q[entry].pointer,
+                 u_fetch.tag_q[entry].extra, u_fetch.tag_q[entry].end_known);
+      end
+    end
     if (ftq_kill.valid) begin
       kill_cycle = cycle;
+      scheduled_ends.delete();
       restart(random_target());
     end
   endtask
@@ -480,25 +549,29 @@ module efe_build_path_tb;
   // ==========================================================================
   // Latency after a kill
   // ==========================================================================
-  // A kill in cycle 0 with the first block handed over in cycle 1 and an
-  // answer in the request's cycle gives the first micro-op at the decode
-  // output in cycle 6, and in cycle 7 when it straddles two windows.
+  // A kill in cycle 0 with the first block handed over in cycle 1 before its
+  // prediction is known, its end in cycle 3 and an answer in the request's
+  // cycle gives the first micro-op at the decode output in cycle 6, and in
+  // cycle 7 when it straddles two windows.
   task automatic measure_latency(bit straddle, output longint latency);
     longint start;
     do begin
       start = MEMORY_BASE + 256 + WINDOW_BYTES * longint'($urandom_range(0, 64)) + WINDOW_BYTES - 2;
     end while (((read_half(start) & 16'h3) == 16'h3) != straddle);
-    ready_percent = 100;
-    hit_percent   = 100;
-    hold_percent  = 0;
-    block_percent = 0;
-    kill_permille = 0;
+    ready_percent   = 100;
+    hit_percent     = 100;
+    hold_percent    = 0;
+    block_percent   = 0;
+    kill_permille   = 0;
+    pending_percent = 100;
+    end_delay       = 2;
     step(1'b1, 1'b0);
     ftq_next_start  = start;
     measuring       = 1'b1;
     first_uop_cycle = -1;
     step(1'b0, 1'b1);
-    block_percent = 100;
+    block_percent   = 100;
+    pending_percent = 0;
     for (int count = 0; count < 20; count++) step(1'b0, 1'b0);
     measuring = 1'b0;
     latency   = first_uop_cycle - kill_cycle;
@@ -528,6 +601,9 @@ module efe_build_path_tb;
     ftq_pointer = '0;
     ftq_active  = 1'b0;
     presented   = '0;
+    ftq_fetch_end = '0;
+    pending_percent = 0;
+    end_delay   = -1;
     cycle       = 0;
     measuring   = 1'b0;
     model_restart();
@@ -566,12 +642,15 @@ module efe_build_path_tb;
     for (int count = 0; count < 4; count++) begin
       faulting_window[MEMORY_BASE+WINDOW_BYTES*$urandom_range(4, MEMORY_BYTES/WINDOW_BYTES-4)] = 1'b1;
     end
-    ready_percent = 80;
-    hit_percent   = 60;
-    hold_percent  = 15;
-    block_percent = 80;
-    taken_percent = 35;
-    kill_permille = 4;
+    ready_percent   = 80;
+    hit_percent     = 60;
+    hold_percent    = 15;
+    block_percent   = 80;
+    taken_percent   = 35;
+    kill_permille   = 4;
+    pending_percent = 20;
+    end_delay       = -1;
+    void'($value$plusargs("pending=%d", pending_percent));
     for (int count = 0; count < RANDOM_CYCLES; count++) step(1'b0, 1'b0);
 
     $display("build path: %0d cycles, %0d requests, %0d cancels, %0d blocks, %0d chunks, %0d micro-ops",
