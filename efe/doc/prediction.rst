@@ -23,8 +23,8 @@ Every table that training writes is a one-read one-write RAM or flops, so a
 training write never takes a prediction read. A lookup always reads with
 addresses set in P0 and uses the data in P1. When the pipeline holds, the
 rows of the block in P1 are read again in every held cycle. A read of a row
-that training writes in the same cycle is discarded, with the effect stated
-for each table below.
+that training writes in the same cycle returns the row being written, which
+is forwarded from a register beside the RAM.
 
 The notation is as follows. ``s`` is the block's start address
 (``VA_BITS`` bits, bit 0 always zero), ``s[a:b]`` a bit range of it,
@@ -157,14 +157,13 @@ tag of table ``t``           ``s[K:1] ^ tag_fold[t] ^ {tag_fold_short[t], 0}``
 --------------------------------------
 
 A tagged table hits when tagged tables are enabled, its row is valid, its
-tag equals the block's tag for that table, and the read was not discarded.
+tag equals the block's tag for that table.
 The provider is the hitting table with the longest history, or the bimodal
 table when none hits. The alternate is the hitting table with the next
 longer history below the provider, or the bimodal table, which is also the
 alternate of a bimodal provider. Both slots take the
 same provider. A slot's direction is the provider's counter for the slot,
-and its confidence is low when that counter is weak. A discarded bimodal
-read gives counter 1 in both slots. A discarded tagged read is a miss.
+and its confidence is low when that counter is weak.
 
 3.4 Update
 ----------
@@ -226,7 +225,7 @@ result appears on the P2 outputs after the next edge that ends a cycle with
 in cycle ``c``-1, which hold every write made up to the end of cycle
 ``c``-2, the useful bits as they stand in cycle ``c``, and
 ``tagged_enable_i`` in cycle ``c``. A write in cycle ``c``-1 to a row read in
-that cycle discards the read. The outputs hold while ``advance_i`` is low.
+that cycle gives the written row in place of the read one. The outputs hold while ``advance_i`` is low.
 An update presented in a cycle is written at its end.
 
 The table lists the fields of ``direction_update_t``. An update with
@@ -272,7 +271,7 @@ victim                       the lowest invalid way, else the set's round-robin 
 
 Each set has a round-robin way in flops, zero after reset, which advances by
 one when training writes a new block into the set. The victim is chosen in
-P1 and stored with the block. A discarded read is a miss.
+P1 and stored with the block.
 
 Training rewrites the entry of a committed block that is not truncated.
 The new slots are the block's control transfers in order, followed by the
@@ -296,7 +295,10 @@ predictor enabled:
 * a block that is not truncated and ended taken writes its start's tag and
   its recorded next PC into the entry that hit at prediction, or, after a
   miss, into the entry of a round-robin pointer (zero after reset, advanced
-  by each such write), unless the entry that hit already held that next PC;
+  by each such write), unless the entry that hit already held that next PC.
+  After a miss the write goes instead to the lowest valid entry that already
+  holds the tag, if any, because a block trained again before its first hit
+  would otherwise take several entries;
 * a block, truncated or not, with no taken transfer invalidates the entry
   that hit.
 
@@ -332,7 +334,7 @@ block that ends on an indirect jump takes the row's target when the row is
 valid and the table enabled, else the block target buffer's. A committed
 block that is not truncated and ended on an indirect jump writes its recorded
 next PC into the row read at prediction, unless the row was valid with that
-target. A discarded read gives an invalid row.
+target.
 
 7. Block formation
 ==================
@@ -360,5 +362,6 @@ in the next cycle. A block whose start is flagged is not trained. After reset
 a clear walk writes row ``r`` of every table in cycle ``r`` of the walk, for
 as many cycles as the largest table has rows. It writes invalid buffer
 entries in every way, invalid tagged rows, bimodal counters of 1 and invalid
-indirect rows. Until the walk ends every block is predicted sequential and
-no entry is trained.
+indirect rows. Until the walk ends every block is predicted sequential, and
+the committed entries are taken from the FTQ and dropped untrained, so the
+FTQ never fills behind the walk.

@@ -38,18 +38,25 @@ module efe_train_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ftq_train_entry_i.valid))
   else $error("unknown training entry valid");
 
-  not_ready_while_clearing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    train_predict_clearing_o |-> !train_ftq_ready_o)
-  else $error("entry taken during the clear walk");
-
   clear_walk_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !train_predict_clearing_o |=> !train_predict_clearing_o)
   else $error("clear walk started again");
 
+  // Cycles since the end of reset, saturating past the walk
+  logic [CLEAR_ROW_W:0] cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_q <= '0;
+    end else if (cycles_q <= (CLEAR_ROW_W + 1)'(CLEAR_ROWS)) begin
+      cycles_q <= cycles_q + 1'b1;
+    end
+  end
+
   clear_walk_length :
-  assert property (@(posedge clk_i) $rose(rst_ni) |-> train_predict_clearing_o [* CLEAR_ROWS])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cycles_q < (CLEAR_ROW_W + 1)'(CLEAR_ROWS)) |-> train_predict_clearing_o)
   else $error("clear walk shorter than the largest table");
 
   only_clear_rows_while_clearing :
@@ -62,9 +69,9 @@ module efe_train_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (update.direction.valid || update.next_block_write) |->
       $past(
-    ftq_train_entry_i.valid && train_ftq_ready_o
+    ftq_train_entry_i.valid && !train_predict_clearing_o
   ))
-  else $error("training write without a committed entry");
+  else $error("training write without a committed entry, or during the clear walk");
 
   one_way_per_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -71,6 +71,8 @@ module efe_btb
   logic       [ BTB_WAYS-1:0] collision;
   logic       [BTB_SET_W-1:0] read_set_q;
   logic       [BTB_SET_W-1:0] write_set_q;
+  btb_entry_t                 write_entry_q;
+  btb_entry_t [ BTB_WAYS-1:0] way_entry;
 
   for (genvar way = 0; way < BTB_WAYS; way++) begin : g_way
     logic way_write;
@@ -100,14 +102,20 @@ module efe_btb
     end
   end
 
-  // A read of the set written in the same cycle is discarded. The sets are
-  // compared a cycle later, off the restart path into the read address.
+  // A read of the set written in the same cycle takes the written entry. The
+  // sets are compared a cycle later, off the restart path into the read
+  // address.
   always_ff @(posedge clk_i) begin
-    read_set_q  <= read_set;
-    write_set_q <= write_set_i;
+    read_set_q    <= read_set;
+    write_set_q   <= write_set_i;
+    write_entry_q <= write_entry_i;
   end
 
   assign collision = way_write_q & {BTB_WAYS{read_set_q == write_set_q}};
+
+  for (genvar way = 0; way < BTB_WAYS; way++) begin : g_bypass
+    assign way_entry[way] = collision[way] ? write_entry_q : read_entry[way];
+  end
 
   // ==========================================================================
   // Round-robin way of each set
@@ -136,8 +144,8 @@ module efe_btb
 
     free_found = 1'b0;
     for (int way = 0; way < BTB_WAYS; way++) begin
-      way_valid_p1[way] = !collision[way] && read_entry[way].valid;
-      way_hit_p1[way]   = way_valid_p1[way] && (read_entry[way].tag == tag_p1_q);
+      way_valid_p1[way] = way_entry[way].valid;
+      way_hit_p1[way]   = way_valid_p1[way] && (way_entry[way].tag == tag_p1_q);
     end
 
     // Lowest hitting way
@@ -148,7 +156,7 @@ module efe_btb
       if (way_hit_p1[way]) begin
         hit_p1       = 1'b1;
         way_p1       = BTB_WAY_W'(way);
-        hit_entry_p1 = read_entry[way];
+        hit_entry_p1 = way_entry[way];
       end
     end
 

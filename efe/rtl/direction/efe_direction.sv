@@ -248,11 +248,13 @@ module efe_direction
     .write_data_i   (bimodal_write_row)
   );
 
-  // A read of the row written in the same cycle is discarded. The rows are
-  // compared a cycle later, off the restart path into the read address.
+  // A read of the row written in the same cycle takes the written row. The
+  // rows are compared a cycle later, off the restart path into the read
+  // address.
   logic                       bimodal_write_q;
   logic [BIMODAL_INDEX_W-1:0] bimodal_write_index_q;
   logic [BIMODAL_INDEX_W-1:0] bimodal_read_index_q;
+  logic [  BIMODAL_ROW_W-1:0] bimodal_write_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,12 +266,14 @@ module efe_direction
 
   always_ff @(posedge clk_i) begin
     bimodal_write_index_q <= bimodal_write_index;
+    bimodal_write_row_q   <= bimodal_write_row;
     bimodal_read_index_q  <= bimodal_read_index;
   end
 
   assign bimodal_collision = bimodal_write_q && (bimodal_write_index_q == bimodal_read_index_q);
 
   tagged_row_t [TAGGED_TABLES-1:0]                                       tagged_read_row;
+  tagged_row_t [TAGGED_TABLES-1:0]                                       tagged_row_p1;
   logic        [TAGGED_TABLES-1:0]                                       tagged_collision;
   logic        [TAGGED_TABLES-1:0][TAGGED_ENTRIES-1:0][BRANCH_SLOTS-1:0] useful_q;
 
@@ -288,9 +292,10 @@ module efe_direction
       .write_data_i   (tagged_write_row[table_index])
     );
 
-    logic                      write_q;
-    logic [TAGGED_INDEX_W-1:0] write_index_q;
-    logic [TAGGED_INDEX_W-1:0] read_index_q;
+    logic                             write_q;
+    logic        [TAGGED_INDEX_W-1:0] write_index_q;
+    logic        [TAGGED_INDEX_W-1:0] read_index_q;
+    tagged_row_t                      write_row_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -302,10 +307,13 @@ module efe_direction
 
     always_ff @(posedge clk_i) begin
       write_index_q <= tagged_write_index[table_index];
+      write_row_q   <= tagged_write_row[table_index];
       read_index_q  <= tagged_read_index[table_index];
     end
 
     assign tagged_collision[table_index] = write_q && (write_index_q == read_index_q);
+    assign tagged_row_p1[table_index] = tagged_collision[table_index] ? write_row_q
+                                                                     : tagged_read_row[table_index];
   end
 
   // Useful bits
@@ -337,16 +345,14 @@ module efe_direction
   logic            [ BRANCH_SLOTS-1:0]                        alternate_taken_p1;
   direction_slot_t [ BRANCH_SLOTS-1:0]                        direction_slot_p1;
 
-  assign bimodal_counter_p1 = bimodal_collision ? {BRANCH_SLOTS{BIMODAL_WEAK_NOT_TAKEN}}
-                                                  : bimodal_read_row;
+  assign bimodal_counter_p1 = bimodal_collision ? bimodal_write_row_q : bimodal_read_row;
 
   always_comb begin
     logic alternate_found;
 
     for (int table_index = 0; table_index < TAGGED_TABLES; table_index++) begin
-      tagged_hit_p1[table_index] = tagged_enable_i && !tagged_collision[table_index]
-        && tagged_read_row[table_index].valid
-        && (tagged_read_row[table_index].tag == tagged_tag_p1_q[table_index]);
+      tagged_hit_p1[table_index] = tagged_enable_i && tagged_row_p1[table_index].valid
+        && (tagged_row_p1[table_index].tag == tagged_tag_p1_q[table_index]);
       not_useful_p1[table_index] = ~|useful_q[table_index][tagged_index_p1_q[table_index]];
     end
 
@@ -356,7 +362,7 @@ module efe_direction
     for (int table_index = 0; table_index < TAGGED_TABLES; table_index++) begin
       if (tagged_hit_p1[table_index]) begin
         provider_p1         = TABLE_ID_W'(table_index + 1);
-        provider_counter_p1 = tagged_read_row[table_index].counter;
+        provider_counter_p1 = tagged_row_p1[table_index].counter;
       end
     end
 
@@ -369,7 +375,7 @@ module efe_direction
           && !alternate_found) begin
         alternate_found = 1'b1;
         for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
-          alternate_taken_p1[slot] = tagged_read_row[table_index].counter[slot][2];
+          alternate_taken_p1[slot] = tagged_row_p1[table_index].counter[slot][2];
         end
       end
     end

@@ -212,22 +212,35 @@ module efe_predict
     p0_next = p0_next_block_hit ? p0_next_block_target : vpc_window_end(p0_pc);
   end
 
-  // Next-block entries, written by training
+  // Next-block entries, written by training. A new block whose tag is
+  // already held rewrites that entry, so a block trained several times
+  // before its first hit takes one entry.
+  logic [NEXT_BLOCK_INDEX_W-1:0] next_block_write_index;
+
+  always_comb begin
+    next_block_write_index = train_predict_update_i.next_block_index;
+    if (train_predict_update_i.next_block_allocate) begin
+      for (int entry = NEXT_BLOCK_ENTRIES - 1; entry >= 0; entry--) begin
+        if (next_block_valid_q[entry]
+            && (next_block_tag_q[entry] == train_predict_update_i.next_block_entry.tag)) begin
+          next_block_write_index = NEXT_BLOCK_INDEX_W'(entry);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_block_valid_q <= '0;
     end else if (train_predict_update_i.next_block_write) begin
-      next_block_valid_q[train_predict_update_i.next_block_index] <=
-        train_predict_update_i.next_block_entry.valid;
+      next_block_valid_q[next_block_write_index] <= train_predict_update_i.next_block_entry.valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (train_predict_update_i.next_block_write) begin
-      next_block_tag_q[train_predict_update_i.next_block_index] <=
-        train_predict_update_i.next_block_entry.tag;
-      next_block_target_q[train_predict_update_i.next_block_index] <=
-        train_predict_update_i.next_block_entry.target;
+      next_block_tag_q[next_block_write_index] <= train_predict_update_i.next_block_entry.tag;
+      next_block_target_q[next_block_write_index] <= train_predict_update_i.next_block_entry.target;
     end
   end
 

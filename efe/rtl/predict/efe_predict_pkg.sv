@@ -243,7 +243,9 @@ package efe_predict_pkg;
     vpc_t target;
   } indirect_entry_t;
 
-  // btb_allocate advances the round-robin way of the written set
+  // btb_allocate advances the round-robin way of the written set, and
+  // next_block_allocate moves a next-block write onto an entry that already
+  // holds its tag
   typedef struct packed {
     logic                          btb_write;
     logic [BTB_WAYS-1:0]           btb_way_mask;
@@ -251,6 +253,7 @@ package efe_predict_pkg;
     logic                          btb_allocate;
     btb_entry_t                    btb_entry;
     logic                          next_block_write;
+    logic                          next_block_allocate;
     logic [NEXT_BLOCK_INDEX_W-1:0] next_block_index;
     next_block_entry_t             next_block_entry;
     logic                          indirect_write;

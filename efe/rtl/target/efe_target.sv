@@ -159,11 +159,14 @@ module efe_target
     .write_data_i   (indirect_write_entry_i)
   );
 
-  // A read of the row written in the same cycle is discarded. The rows are
-  // compared a cycle later, off the restart path into the read address.
-  logic                        write_q;
-  logic [INDIRECT_INDEX_W-1:0] write_index_q;
-  logic [INDIRECT_INDEX_W-1:0] read_index_q;
+  // A read of the row written in the same cycle takes the written row. The
+  // rows are compared a cycle later, off the restart path into the read
+  // address.
+  logic                                   write_q;
+  logic            [INDIRECT_INDEX_W-1:0] write_index_q;
+  logic            [INDIRECT_INDEX_W-1:0] read_index_q;
+  indirect_entry_t                        write_entry_q;
+  indirect_entry_t                        entry_p1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,18 +178,20 @@ module efe_target
 
   always_ff @(posedge clk_i) begin
     write_index_q <= indirect_write_index_i;
+    write_entry_q <= indirect_write_entry_i;
     read_index_q  <= read_index;
   end
 
   assign collision = write_q && (write_index_q == read_index_q);
+  assign entry_p1  = collision ? write_entry_q : read_entry;
 
   // ==========================================================================
   // P2 registers
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      indirect_valid_p2_o  <= read_entry.valid && !collision;
-      indirect_target_p2_o <= read_entry.target;
+      indirect_valid_p2_o  <= entry_p1.valid;
+      indirect_target_p2_o <= entry_p1.target;
       indirect_index_p2_o  <= index_p1_q;
     end
   end

@@ -54,7 +54,7 @@ module efe_train
 
   assign entry     = ftq_train_entry_i;
   assign meta      = entry.meta;
-  assign trainable = entry.valid && train_ftq_ready_o && !entry.start.noncanonical;
+  assign trainable = entry.valid && !train_predict_clearing_o && !entry.start.noncanonical;
   assign complete  = trainable && !entry.truncated;
 
   always_comb begin
@@ -195,6 +195,7 @@ module efe_train
 
       // Next-block predictor
       update.next_block_write = next_block_write;
+      update.next_block_allocate = next_block_allocate;
       update.next_block_index = next_block_index;
       update.next_block_entry = next_block_entry;
 
@@ -228,6 +229,9 @@ module efe_train
 
   assign train_predict_update_o   = update_q;
   assign train_predict_clearing_o = clearing_q || update_q.direction.clear;
-  assign train_ftq_ready_o        = !train_predict_clearing_o;
+
+  // Entries committed during the clear walk are taken and dropped, so the FTQ
+  // never fills behind the walk
+  assign train_ftq_ready_o        = 1'b1;
 
 endmodule : efe_train
