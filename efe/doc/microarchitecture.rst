@@ -124,18 +124,25 @@ redirect reaches the FTQ. The table follows the first block.
 Cycle Cache hit                                    Cache miss, answer in the request's cycle
 ===== ============================================ ==============================================
 0     restart built, P0 at the restart PC, L0      same
-1     L1 hit, data read issued                     L1 miss, held until the block is known
-2     L2 data flopped, P2 writes the block         P2 writes the block, handed to fetch
-3     check and write into the output flops        F1 request
-4     micro-op at the output                       F2
-5                                                  F3
-6                                                  F4
-7                                                  F5 check and write
-8                                                  micro-op at the output
+1     L1 hit, data read issued                     L1 miss, block handed to fetch
+2     L2 data flopped, P2 writes the block         F1 request, P2 writes the block
+3     check and write into the output flops        F2
+4     micro-op at the output                       F3
+5                                                  F4
+6                                                  F5 check and write
+7                                                  micro-op at the output
 ===== ============================================ ==============================================
 
-The hit case meets the target of 4 cycles. The miss case takes 8 cycles, one
-more than the target of 7 (section 12).
+A straddling first instruction adds the read of the second window. The
+bring-up test of section 10 measured 7 cycles after a flush with invalidate
+on the small build.
+
+The missed block reaches fetch in cycle 1, before P2 has predicted it, as a
+block that ends not taken at the window end. The check cuts it at its
+predicted end when it is written (section 8.1). When that block really ends
+taken and the fetch unit, thinking it sequential, moves its successor's
+start past a straddling instruction, the check refetches the successor
+(section 8.2).
 
 4. Fetch target queue
 =====================
@@ -301,10 +308,12 @@ successor's start two bytes past the window end.
 L1 compares the tags read in L0 once and latches the outcome while it
 waits. It waits for room in the two-line stream output buffer before it
 reads a hit's data, for ``fetch_ftq_ready_i`` before it hands a miss to
-fetch, and for the block's prediction when it looks up the first PC after a
-restart before P2 has written that block. The data read of a hit is issued
-in its first cycle when the buffer has room, so the first line after a
-restart is not delayed by the prediction.
+fetch, and, for a hit on the first PC after a restart, for the block's
+prediction, which decides whether the line covers the block. The data read
+of that hit is issued in its first cycle when the buffer has room, so the
+first line is not delayed by the prediction. A miss on the first PC after a
+restart is handed to fetch at once (section 3.4), and the sequencer takes
+the block from the FTQ when P2 writes it.
 
 5.3 Fill
 --------
@@ -399,9 +408,10 @@ chunk waits, and while the queue lacks room when no build chunk is present.
 The block pointer advances when a block's last chunk is written or the
 check cuts it.
 
-A stream line keeps only the micro-ops at or before the block's last
-admitted offset, and it is the block's last line when its end lies past
-that offset. A build chunk carries its own last flag.
+Both paths keep only the micro-ops at or before the block's last admitted
+offset. A stream line is the block's last line when its end lies past that
+offset. A build chunk is the block's last when it carries the last flag, or
+when the block ends taken and a kept micro-op covers the taken slot.
 
 8.2 Check
 ---------
@@ -432,6 +442,13 @@ FTQ as a restart of source front end, which kills everything younger than
 the cut block. Between the write and that restart the queue writes nothing.
 A cut never falls on a fetch-fault micro-op, which stays the last one
 delivered.
+
+The first build chunk of a block whose predecessor ended taken must start
+at the block's predicted start. If it starts elsewhere, the fetch unit
+moved the start behind a block that it took before its prediction. The
+queue then writes nothing of it and raises a front-end redirect with
+refetch set, and the FTQ restarts prediction at that block's start with its
+saved state (``named`` = 0), killing the block and everything younger.
 
 8.3 Branch record
 -----------------
@@ -527,8 +544,13 @@ build's cache is too small to hold the loop, so only its build path ran.
 11. Timing
 ==========
 
-The delivery units have not been synthesized. The paths below are the
-longest found by reading the RTL, each to be confirmed by synthesis.
+No make target synthesizes the delivery units alone yet. ``efe_uop_queue``
+of the large build and ``efe_ftq`` of the small build were each synthesized
+once by hand with the team's synthesis script at 2.78 ns, with 700 ps of
+every cycle given to the inputs and outputs, and both met the clock; no
+figure is quoted because no make target measured it. ``efe_uop_cache`` and
+the large ``efe_ftq`` were not synthesized alone. The paths below are the
+longest found by reading the RTL.
 
 * Core redirect port to the FTQ's state mux (one of ``FTQ_ENTRIES``, about
   240 bits), into the predictor's restore and P0 table addresses, and to
@@ -544,9 +566,6 @@ longest found by reading the RTL, each to be confirmed by synthesis.
 12. Known limitations
 =====================
 
-* After a redirect that misses, the first micro-op is at the output in cycle
-  8, 9 for a straddling first instruction, one more than the targets,
-  because the missed block is handed to fetch only once P2 has written it.
 * A sequential successor of a block on the build path stays on the build
   path even when its start would hit.
 * The FTQ's block and state fields are flops, past the 4,096 bits that the
