@@ -23,8 +23,10 @@ module efe_direction_checker
 
   assign meta = direction_meta_p2_o;
 
-  // The P2 outputs hold a result only after the first advance
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The P2 outputs hold a result only after the first advance. The flag is
+  // cleared at a clock edge in reset, so a reset held from power-on without
+  // a falling edge clears it too.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       result_held_q <= 1'b0;
     end else if (advance_i) begin
@@ -49,26 +51,29 @@ module efe_direction_checker
   else $error("training with unknown metadata");
 
   provider_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-    meta.provider
-  ) |-> (meta.provider <= TABLE_ID_W'(TAGGED_TABLES)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_held_q |-> (meta.provider <= TABLE_ID_W'(TAGGED_TABLES)))
   else $error("provider past the last table");
 
   // Each slot's direction and confidence follow its provider's counter
   for (genvar slot = 0; slot < BRANCH_SLOTS; slot++) begin : g_slot
+    logic provider_taken;
+    logic provider_weak;
+
+    assign provider_taken = (meta.provider == '0) ? meta.bimodal_counter[slot][1]
+                                                  : meta.provider_counter[slot][2];
+    assign provider_weak  = (meta.provider == '0)
+                          ? (meta.bimodal_counter[slot] inside {2'd1, 2'd2})
+                          : (meta.provider_counter[slot] inside {3'd3, 3'd4});
+
     direction_from_provider :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      meta
-    ) |-> (direction_slot_p2_o[slot].taken == (
-           (meta.provider == '0) ? meta.bimodal_counter[slot][1] : meta.provider_counter[slot][2])))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_held_q |-> (direction_slot_p2_o[slot].taken == provider_taken))
     else $error("slot direction differs from its provider counter");
 
     confidence_from_provider :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      meta
-    ) |-> (direction_slot_p2_o[slot].low_confidence ==
-           ((meta.provider == '0) ? (meta.bimodal_counter[slot] inside {2'd1, 2'd2}) :
-            (meta.provider_counter[slot] inside {3'd3, 3'd4}))))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_held_q |-> (direction_slot_p2_o[slot].low_confidence == provider_weak))
     else $error("slot confidence differs from its provider counter");
   end
 

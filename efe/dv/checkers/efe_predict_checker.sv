@@ -28,11 +28,12 @@ module efe_predict_checker
   // Path model
   // ==========================================================================
   // Every written block starts where the block written before it said the
-  // path goes, or at the PC of a restart in between.
+  // path goes, or at the PC of a restart in between. The model is cleared at
+  // a clock edge in reset, so a reset held from power-on clears it too.
   logic expected_valid_q;
   vpc_t expected_start_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       expected_valid_q <= 1'b0;
       expected_start_q <= '0;

@@ -43,10 +43,12 @@ module efe_train_checker
     !train_predict_clearing_o |=> !train_predict_clearing_o)
   else $error("clear walk started again");
 
-  // Cycles since the end of reset, saturating past the walk
+  // Cycles since the end of reset, saturating past the walk. The count is
+  // cleared at a clock edge in reset, so a reset held from power-on without
+  // a falling edge clears it too.
   logic [CLEAR_ROW_W:0] cycles_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cycles_q <= '0;
     end else if (cycles_q <= (CLEAR_ROW_W + 1)'(CLEAR_ROWS)) begin
