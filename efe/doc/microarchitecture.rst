@@ -174,10 +174,10 @@ delay by a cycle. The metadata is read only at the training head, so it sits
 in a RAM that is read one cycle ahead of the training handout.
 
 The delivery start is the predicted start until a path moves it: the stream
-path onto the end of the predecessor's last line, the fetch unit two bytes on
-after a straddle (reported by ``fetch_ftq_straddle_valid_o``), or a miss in
-the middle of a block onto the PC that missed. Training keeps the predicted
-start.
+path onto the end of the predecessor's last line, or the fetch unit two bytes
+on after a straddle (reported by ``fetch_ftq_straddle_valid_o``). An
+inclusive redirect that names the instruction at the delivery start drops
+the entry. Training keeps the predicted start.
 
 4.2 Pointers
 ------------

@@ -402,12 +402,10 @@ module efe_ftq
   // Entry storage
   // --------------------------------------------------------------------------
   vpc_t straddle_start;
-  logic handout_taken;
 
   assign straddle_start = vpc_add(
     block_q[fetch_ftq_straddle_pointer_i.index].predicted_start, IMMEDIATE_W'(2)
   );
-  assign handout_taken = cache_ftq_handout_i.valid & fetch_ftq_ready_i & ~restart_valid;
 
   always_ff @(posedge clk_i) begin
     if (write_block) begin
@@ -418,9 +416,6 @@ module efe_ftq
     // Recorded delivery start
     if (cache_ftq_start_i.valid) begin
       block_q[cache_ftq_start_i.pointer.index].start <= cache_ftq_start_i.start;
-    end
-    if (handout_taken) begin
-      block_q[cache_ftq_handout_i.pointer.index].start <= cache_ftq_handout_i.start;
     end
     if (fetch_ftq_straddle_valid_i) begin
       block_q[fetch_ftq_straddle_pointer_i.index].start <= straddle_start;
