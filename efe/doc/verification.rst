@@ -193,7 +193,22 @@ Build path windows and micro-ops per cycle          64 windows of 32-bit instruc
                                                     the micro-op cache off
 =================================================== =========================================
 
-The clock target is met or missed in synthesis, not here.
+The clock target is met or missed in synthesis, not here. The table gives
+the figures measured by make test (lines ``measure 141`` and ``measure 241``).
+
+=============================================== ========== ========== ==========
+Figure                                          Target     Large      Small
+=============================================== ========== ========== ==========
+Cycles lost per taken branch, next-block        0          0.00       0.00
+Cycles lost per override                        2          2.00       2.00
+Redirect to first micro-op, cache hit           4 cycles   4          4
+Redirect to first micro-op, cache miss          7 cycles   7          7
+Same, first instruction straddling              8 cycles   8          8
+Stream path lines per cycle                     1          1.00       1.00
+Output micro-ops per cycle                      W          8.00       4.00
+Build path windows per cycle                    1          1.00       1.00
+Build path micro-ops decoded per cycle          W          8.00       4.00
+=============================================== ========== ========== ==========
 
 5. Cover points
 ===============
@@ -287,7 +302,8 @@ bound checker ``efe_decode_checker`` runs in every run.
 ``efe_direction_model.sv`` models the unit cycle by cycle from section 3 of
 the prediction document: index and tag hashes, provider and alternate
 choice, direction and confidence, the four training rules with the 8-bit
-failure counter, discarded reads, and the timing of section 3.5. The folds
+failure counter, rows forwarded from a write in the read cycle, and the
+timing of section 3.5. The folds
 are inputs of the unit and are driven directly. In every cycle after the
 first lookup has reached P2, both slots' direction and confidence and every
 field of the metadata are compared with the model. Training always carries
@@ -308,8 +324,8 @@ Useful         block A gets a table 0 entry that is right where the bimodal tabl
                another tag and mispredicts. A must keep its entry and B must go to table
                1 (or fail, with one table). After 255 more failed allocations A's bit is
                still set, and the 256th clears it.
-Discard        a lookup whose bimodal row is written in its read cycle must see counters
-               of 1, and the next lookup the written row.
+Forward        a lookup whose bimodal row is written in its read cycle must see the
+               written counters.
 Loop           a branch taken trips - 1 times and then not taken, trips from 2 to 16,
                with the folds computed from its own outcomes. No mispredict is allowed
                in the last 5 of 40 runs. In the formal build (one table of four rows)
@@ -320,7 +336,7 @@ Random         40,000 cycles: 24 block contexts sharing some PCs and folds, adva
                bias, 15 % of cycles trained with random metadata, the tagged enable
                toggled, and one reset in mid-traffic. During the clear walk that
                follows, lookups prefer a context whose row the walk writes in that
-               cycle, so that its read is discarded.
+               cycle, so that its read is forwarded.
 ============== ============================================================================
 
 7.3 Results
@@ -338,17 +354,13 @@ decode small   169,176 encodings, 0 mismatched, 0 hand-written          pass
                differences
 decode formal  169,176 encodings, 0 mismatched, 0 hand-written          pass
                differences
-direction      60,590 results, 0 mismatched, 28 directed checks passed, failed (known)
+direction      60,590 results, 0 mismatched, 28 directed checks passed, pass
 large          loops learned
-direction      58,540 results, 0 mismatched, 28 directed checks passed, failed (known)
+direction      58,540 results, 0 mismatched, 28 directed checks passed, pass
 small          loops learned
-direction      41,383 results, 0 mismatched, 19 directed checks passed  failed (known)
+direction      41,383 results, 0 mismatched, 19 directed checks passed  pass
 formal
 ============== ======================================================== ===============
-
-Every direction run fails only on the bound checker's confidence assertion,
-which fires from the random start state before the first lookup reaches P2
-(see the block's known issues).
 
 7.4 Limits
 ----------

@@ -19,6 +19,7 @@ ERROR_LINE = re.compile(
     re.IGNORECASE | re.MULTILINE,
 )
 FAILED_LINE = re.compile(r"^TEST (\S+) FAILED with (\d+) failures", re.MULTILINE)
+TESTBENCH_FAILURE = "efe_tb_common.svh"
 
 
 # Known failures: each line of the list is a case name and a pattern. A line
@@ -40,12 +41,19 @@ def read_known(path):
 
 
 def known_cases(output, test, known):
+    if not known:
+        return None
     counted = FAILED_LINE.search(output)
-    if not known or not counted or counted.group(1) != test:
+    if counted and counted.group(1) == test:
+        reported = int(counted.group(2))
+    elif f"TEST {test} PASSED" in output:
+        reported = 0
+    else:
         return None
     failures = [line for line in output.splitlines()
                 if line.startswith("ERROR:") or line.startswith("%Error:")]
-    if not failures or len(failures) != int(counted.group(2)):
+    # The testbench counts its own failures, and bound checkers print theirs
+    if not failures or sum(1 for line in failures if TESTBENCH_FAILURE in line) != reported:
         return None
     cases = set()
     for failure in failures:

@@ -51,6 +51,7 @@ endclass
 class efe_core;
   efe_knobs        knobs;
   efe_random       random;
+  efe_memory       memory;
 
   // Correct path
   efe_record       records[$];
@@ -127,13 +128,15 @@ class efe_core;
   longint unsigned illegal_uops;
   longint unsigned compressed_uops;
   longint unsigned straddles;
+  longint unsigned stale_uops;
   longint unsigned underflows;
   longint unsigned stalled_kills;
   longint unsigned kind_count[8];
 
-  function new(efe_knobs knobs, efe_random random);
+  function new(efe_knobs knobs, efe_random random, efe_memory memory);
     this.knobs      = knobs;
     this.random     = random;
+    this.memory     = memory;
     fetch_privilege = PRIVILEGE_MACHINE;
     text_low        = 64'h1_0000;
     text_high       = 64'h2_0000;
@@ -310,6 +313,14 @@ class efe_core;
     expected = efe_expect(fetched);
     seen     = slot.uop;
     want     = expected.uop;
+
+    // Code written since its window was fetched is compared at the next fetch
+    if ((slot.exception != expected.exception || seen != want) &&
+        (memory.stale(slot.pc, fetch_privilege) ||
+         memory.stale(slot.pc + 64'd2, fetch_privilege))) begin
+      stale_uops++;
+      return;
+    end
 
     if (slot.exception != expected.exception) begin
       efe_fail($sformatf("PC 0x%016h: exception %s, expected %s (bits 0x%08h)", slot.pc,
@@ -727,7 +738,10 @@ class efe_core;
     killed_last_cycle = 1'b1;
     have_last         = have_committed;
     last_ftq          = last_committed_ftq;
-    if (flush.invalidate) invalidates++;
+    if (flush.invalidate) begin
+      invalidates++;
+      memory.forget_windows();
+    end
     note_restart(flush.pc);
   endfunction
 

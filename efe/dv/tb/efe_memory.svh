@@ -16,6 +16,11 @@ class efe_memory;
   efe_request      pending[$];
   longint unsigned due_floor;
 
+  // Bytes of each window answered since the last invalidate, and whether
+  // it was answered with other bytes since
+  window_t         answered[pc_t];
+  bit              rewritten[pc_t];
+
   // Counts
   longint unsigned requests;
   longint unsigned answers;
@@ -30,9 +35,34 @@ class efe_memory;
     this.random = random;
   endfunction
 
+  function void forget_windows();
+    answered.delete();
+    rewritten.delete();
+  endfunction
+
   function void reset();
     pending.delete();
     due_floor = 0;
+  endfunction
+
+  function window_t window_bytes(longint physical);
+    window_t data;
+    for (int i = 0; i < WINDOW_BYTES; i++) begin
+      data[8*i+:8] = 8'(efe_iss_read_byte(physical + longint'(i)));
+    end
+    return data;
+  endfunction
+
+  // A window written since it was answered may still be delivered with its
+  // old bytes until the next invalidate
+  function bit stale(pc_t pc, privilege_e privilege);
+    longint physical;
+    pc_t    window;
+    window = efe_window(pc);
+    if (!answered.exists(window)) return 1'b0;
+    if (rewritten.exists(window)) return 1'b1;
+    if (efe_window_fault(window, privilege, physical) != FAULT_NONE) return 1'b0;
+    return window_bytes(physical) != answered[window];
   endfunction
 
   // Ready for this cycle's request
@@ -119,9 +149,9 @@ class efe_memory;
         answer.fault = efe_window_fault(taken.address, taken.privilege, physical);
       end
       if (answer.fault == FAULT_NONE) begin
-        for (int i = 0; i < WINDOW_BYTES; i++) begin
-          answer.data[8*i+:8] = 8'(efe_iss_read_byte(physical + longint'(i)));
-        end
+        answer.data = window_bytes(physical);
+        if (!answered.exists(taken.address)) answered[taken.address] = answer.data;
+        else if (answered[taken.address] != answer.data) rewritten[taken.address] = 1'b1;
       end else begin
         faults++;
       end

@@ -132,8 +132,12 @@ module efe_tb;
 
   bit was_accepting;
 
+  bit clock_started;
+
+  always @(posedge clk_i) clock_started <= 1'b1;
+
   always @(negedge clk_i) begin
-    if (running) step();
+    if (running && clock_started) step();
   end
 
   task automatic step();
@@ -201,10 +205,12 @@ module efe_tb;
     memory_random = new(seed ^ 64'h5A5A);
     core_random   = new(seed ^ 64'hA5A5);
     memory        = new(knobs, memory_random);
-    core          = new(knobs, core_random);
+    core          = new(knobs, core_random, memory);
     csr       = new();
     assembler = new();
 
+    // The reset input falls after time 0, so that the asynchronous reset
+    // sees an edge before the first clock edge samples anything
     running = 1'b0;
     rst_ni  = 1'b1;
     drive_idle();

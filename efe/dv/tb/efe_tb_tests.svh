@@ -304,8 +304,9 @@ endtask
 
 task automatic finish_test();
   running = 1'b0;
-  $display("cover: delivered %0d, wrong path %0d, committed %0d", core.delivered,
-           core.wrong_path, core.committed);
+  $display("cover: delivered %0d, wrong path %0d, committed %0d, trace lines %0d of %0d",
+           core.delivered, core.wrong_path, core.committed, core.trace_position,
+           core.trace.size());
   $display("cover: mispredicts %0d, early recoveries %0d, second redirects %0d, refetches %0d",
            core.mispredicts, core.early_recoveries, core.second_redirects, core.refetches);
   $display("cover: trap flushes %0d, flushes after commit %0d, quiet flushes %0d, interrupts %0d, invalidates %0d",
@@ -315,6 +316,7 @@ task automatic finish_test();
   $display("cover: fetch faults %0d, illegal %0d, compressed %0d, straddling %0d, underflows %0d",
            core.fault_uops, core.illegal_uops, core.compressed_uops, core.straddles,
            core.underflows);
+  $display("cover: micro-ops of rewritten windows before an invalidate %0d", core.stale_uops);
   $display("cover: conditional %0d, jump %0d, indirect %0d, call %0d, return %0d",
            core.kind_count[KIND_CONDITIONAL], core.kind_count[KIND_JUMP],
            core.kind_count[KIND_INDIRECT], core.kind_count[KIND_CALL],
