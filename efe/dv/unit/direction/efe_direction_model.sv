@@ -16,7 +16,7 @@ package efe_direction_model_pkg;
   typedef logic [BRANCH_SLOTS-1:0][BIMODAL_COUNTER_W-1:0] bimodal_row_t;
   typedef logic [BRANCH_SLOTS-1:0][TAGGED_COUNTER_W-1:0] counter_pair_t;
 
-  // Bimodal row as the clear walk writes it, and as a discarded read gives it
+  // Bimodal row as the clear walk writes it
   localparam bimodal_row_t BIMODAL_CLEAR = {BRANCH_SLOTS{BIMODAL_COUNTER_W'(1)}};
 
   // --------------------------------------------------------------------------
@@ -59,9 +59,7 @@ package efe_direction_model_pkg;
     vpc_t p1_pc;
     direction_history_t p1_history;
     bimodal_row_t read_bimodal;
-    bit read_bimodal_discarded;
     tagged_row_t read_tagged[TAGGED_TABLES];
-    bit read_tagged_discarded[TAGGED_TABLES];
 
     // Expected P2 outputs
     bit p2_valid;
@@ -70,7 +68,7 @@ package efe_direction_model_pkg;
     direction_meta_t p2_meta;
 
     // Counts for the report
-    int unsigned discarded_reads;
+    int unsigned forwarded_reads;
     int unsigned allocations;
     int unsigned failed_allocations;
     int unsigned useful_clears;
@@ -101,18 +99,18 @@ package efe_direction_model_pkg;
       int            alternate;
       counter_pair_t provider_counter;
 
-      p2_meta = '0;
-      p2_meta.bimodal_index = bimodal_index(p1_pc);
-      p2_meta.bimodal_counter = read_bimodal_discarded ? BIMODAL_CLEAR : read_bimodal;
-      provider = 0;
-      alternate = 0;
+      p2_meta                 = '0;
+      p2_meta.bimodal_index   = bimodal_index(p1_pc);
+      p2_meta.bimodal_counter = read_bimodal;
+      provider                = 0;
+      alternate               = 0;
       for (int table_id = 0; table_id < TAGGED_TABLES; table_id++) begin
         logic [INDEX_W-1:0] index;
         index = tagged_index(p1_pc, p1_history, table_id);
         p2_meta.index[table_id] = index;
         p2_meta.tag[table_id] = tagged_tag(p1_pc, p1_history, table_id);
         p2_meta.not_useful[table_id] = (useful[table_id][index] == '0);
-        hit[table_id] = tagged_enable && !read_tagged_discarded[table_id] &&
+        hit[table_id] = tagged_enable &&
           read_tagged[table_id].valid && (read_tagged[table_id].tag == p2_meta.tag[table_id]);
         if (hit[table_id]) begin
           alternate = provider;
@@ -191,30 +189,6 @@ package efe_direction_model_pkg;
         p2_valid = 1'b1;
       end
 
-      // Rows read for the block that is in P1 next cycle
-      next_pc      = advance ? lookup_pc : p1_pc;
-      next_history = advance ? lookup_history : p1_history;
-      if (advance || p1_valid) begin
-        logic [BIMODAL_INDEX_W-1:0] index;
-        index = bimodal_index(next_pc);
-        read_bimodal = bimodal[index];
-        read_bimodal_discarded = (bimodal_write && bimodal_write_index == index) ||
-          (clear_write && clear_row == index);
-        if (read_bimodal_discarded) discarded_reads++;
-        for (int table_id = 0; table_id < TAGGED_TABLES; table_id++) begin
-          logic [INDEX_W-1:0] row;
-          row = tagged_index(next_pc, next_history, table_id);
-          read_tagged[table_id] = tagged_rows[table_id][row];
-          read_tagged_discarded[table_id] =
-            (tagged_write[table_id] && tagged_write_index[table_id] == row) ||
-            (clear_write && clear_row == row);
-          if (read_tagged_discarded[table_id]) discarded_reads++;
-        end
-      end
-      p1_pc      = next_pc;
-      p1_history = next_history;
-      if (advance) p1_valid = 1'b1;
-
       // Edge
       if (clear_write) begin
         if (clear_row < BIMODAL_ENTRIES) bimodal[clear_row] = BIMODAL_CLEAR;
@@ -231,6 +205,30 @@ package efe_direction_model_pkg;
       if (useful_clear_all)
         for (int table_id = 0; table_id < TAGGED_TABLES; table_id++)
         for (int row = 0; row < TAGGED_ENTRIES; row++) useful[table_id][row] = '0;
+
+      // Rows read for the block that is in P1 next cycle. A row written in
+      // the read cycle is forwarded, so the read sees the tables after the
+      // edge.
+      next_pc      = advance ? lookup_pc : p1_pc;
+      next_history = advance ? lookup_history : p1_history;
+      if (advance || p1_valid) begin
+        logic [BIMODAL_INDEX_W-1:0] index;
+        index        = bimodal_index(next_pc);
+        read_bimodal = bimodal[index];
+        if ((bimodal_write && bimodal_write_index == index) || (clear_write && clear_row == index))
+          forwarded_reads++;
+        for (int table_id = 0; table_id < TAGGED_TABLES; table_id++) begin
+          logic [INDEX_W-1:0] row;
+          row                   = tagged_index(next_pc, next_history, table_id);
+          read_tagged[table_id] = tagged_rows[table_id][row];
+          if ((tagged_write[table_id] && tagged_write_index[table_id] == row) ||
+              (clear_write && clear_row == row))
+            forwarded_reads++;
+        end
+      end
+      p1_pc      = next_pc;
+      p1_history = next_history;
+      if (advance) p1_valid = 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------

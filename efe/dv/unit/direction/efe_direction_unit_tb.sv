@@ -189,7 +189,7 @@ module efe_direction_unit_tb;
   endtask
 
   // A context with a row that the walk writes in this cycle, so that its
-  // read is discarded
+  // read is forwarded
   function automatic int walk_row_context(int unsigned row);
     for (int id = 0; id < CONTEXTS; id++)
     for (int table_id = 0; table_id < TAGGED_TABLES; table_id++)
@@ -388,14 +388,14 @@ module efe_direction_unit_tb;
   endtask
 
   // --------------------------------------------------------------------------
-  // Directed: a read of a row written in the same cycle is discarded
+  // Directed: a read of a row written in the same cycle is forwarded
   // --------------------------------------------------------------------------
-  task automatic directed_discard();
+  task automatic directed_forward();
     vpc_t               pc;
     direction_history_t history;
     direction_meta_t    meta;
     direction_update_t  training;
-    phase   = "discard";
+    phase   = "forward";
     pc      = random_pc();
     history = random_history();
 
@@ -417,9 +417,9 @@ module efe_direction_unit_tb;
     tick(1'b1, pc, history, training);
     tick(1'b1, random_pc(), random_history(), '0);
     check(
-      meta_seen.bimodal_counter == {2'd1, 2'd1} && !slot_seen[0].taken &&
-          slot_seen[0].low_confidence,
-      $sformatf("discarded read gave %0h", meta_seen.bimodal_counter));
+      meta_seen.bimodal_counter == {2'd2, 2'd1} && !slot_seen[0].taken &&
+          slot_seen[0].low_confidence && slot_seen[1].taken,
+      $sformatf("read in the write cycle gave %0h", meta_seen.bimodal_counter));
     lookup(pc, history);
     check(meta_seen.bimodal_counter == {2'd2, 2'd1}, $sformatf(
           "row after the write %0h", meta_seen.bimodal_counter));
@@ -585,7 +585,7 @@ module efe_direction_unit_tb;
     reset_and_clear();
     directed_useful();
     reset_and_clear();
-    directed_discard();
+    directed_forward();
 
     loop_failures = 0;
     for (int unsigned trips = 2; trips <= LOOP_TRIP_MAX; trips++) begin
@@ -611,8 +611,8 @@ module efe_direction_unit_tb;
     $display("direction seed %0d: %0d directed checks, %0d failed, %0d loops not learned", seed,
              directed_checks, directed_failed, loop_failures);
     $display(
-      "direction model: %0d allocations, %0d failed, %0d useful clears, %0d discarded reads",
-      model.allocations, model.failed_allocations, model.useful_clears, model.discarded_reads);
+      "direction model: %0d allocations, %0d failed, %0d useful clears, %0d forwarded reads",
+      model.allocations, model.failed_allocations, model.useful_clears, model.forwarded_reads);
     $display("direction model: %0d useful clears in a training that also set or cleared a bit",
              model.useful_clears_with_change);
     if (mismatched == 0 && directed_failed == 0 && loop_failures == 0 && compared > 0)
