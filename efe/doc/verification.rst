@@ -303,13 +303,12 @@ bound checker ``efe_decode_checker`` runs in every run.
 the prediction document: index and tag hashes, provider and alternate
 choice, direction and confidence, the four training rules with the 8-bit
 failure counter, rows forwarded from a write in the read cycle, and the
-timing of section 3.5. The folds
-are inputs of the unit and are driven directly. In every cycle after the
-first lookup has reached P2, both slots' direction and confidence and every
-field of the metadata are compared with the model. Training always carries
-the model's metadata, never the unit's. The bound checker
-``efe_direction_checker`` runs in every run. The table lists the tests, which
-run in this order after a reset and clear walk each.
+timing of section 3.5. The folds are inputs of the unit and are driven
+directly. In every cycle after the first lookup has reached P2, both slots'
+direction and confidence and every field of the metadata are compared with
+the model. Training always carries the model's metadata, never the unit's.
+The bound checker ``efe_direction_checker`` runs in every run. The table
+lists the tests, which run in this order after a reset and clear walk each.
 
 ============== ============================================================================
 Test           Stimulus and check
@@ -343,7 +342,8 @@ Random         40,000 cycles: 24 block contexts sharing some PCs and folds, adva
 -----------
 
 The table gives the results of make unit with seed 1 on the simulator of
-the tool flow. The whole target took 11 s on 2 jobs.
+the tool flow. The whole target took 11 s on 2 jobs. Seeds 2 to 6
+(``UNIT_SEED``) pass as well.
 
 ============== ======================================================== ===============
 Run            Compared                                                 Result
@@ -369,5 +369,5 @@ The decoder's kill is checked only for an empty output, not for
 front-end kills that could keep older chunks. The compressed flag of a
 fetch-fault micro-op is not checked. A useful-bit clear at a counter wrap
 that meets a useful-bit write of the same training occurred once, in the
-large run. The folds of the global history are not checked here, because
+small run with seed 1. The folds of the global history are not checked here, because
 the unit takes them as inputs.
