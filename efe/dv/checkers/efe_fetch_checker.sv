@@ -134,20 +134,34 @@ module efe_fetch_checker
   // ==========================================================================
   // Window ownership at F2
   // ==========================================================================
-  // Every window read at F2 belongs to the current epoch, and blocks pass
-  // F2 in FTQ order. A second window taken for a straddle is the block's
-  // own extra read or the window of the block after it.
-  ftq_pointer_t last_pass_pointer_q;
-  logic         last_pass_valid_q;
+  // Every window read at F2 belongs to the current epoch and to the oldest
+  // block taken and not yet passed. A second window taken for a straddle is
+  // the block's own extra read or the window of the block after it.
+  // Blocks taken, in order, until each passes F2
+  localparam int unsigned ORDER_DEPTH = FETCH_BUFFER_WINDOWS + 1;
+
+  ftq_pointer_t taken_pointer_q[ORDER_DEPTH];
+  int unsigned  taken_head_q;
+  int unsigned  taken_count_q;
+  logic         block_taken;
+
+  assign block_taken = ftq_fetch_block_i.valid && fetch_ftq_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_pass_valid_q <= 1'b0;
+      taken_head_q  <= 0;
+      taken_count_q <= 0;
     end else if (kill) begin
-      last_pass_valid_q <= 1'b0;
-    end else if (pass_load_f2) begin
-      last_pass_valid_q   <= 1'b1;
-      last_pass_pointer_q <= pass_f2.pointer;
+      taken_head_q  <= 0;
+      taken_count_q <= 0;
+    end else begin
+      if (block_taken) begin
+        taken_pointer_q[(taken_head_q+taken_count_q)%ORDER_DEPTH] <= ftq_fetch_block_i.pointer;
+      end
+      if (pass_load_f2) begin
+        taken_head_q <= (taken_head_q + 1) % ORDER_DEPTH;
+      end
+      taken_count_q <= taken_count_q + int'(block_taken) - int'(pass_load_f2);
     end
   end
 
@@ -160,10 +174,13 @@ module efe_fetch_checker
   else $error("pass pointer differs from its window's owner");
 
   window_order :
-  assert property (pass_load_f2 && last_pass_valid_q |-> ftq_older(
-    last_pass_pointer_q, current_tag.pointer
-  ))
-  else $error("blocks pass F2 out of FTQ order");
+  assert property (pass_load_f2 |-> taken_count_q != 0 &&
+                   current_tag.pointer == taken_pointer_q[taken_head_q])
+  else $error("window at F2 does not belong to the oldest block taken");
+
+  taken_bounded :
+  assert property (taken_count_q <= FETCH_BUFFER_WINDOWS)
+  else $error("more blocks taken than fetch-buffer windows");
 
   straddle_window_owner :
   assert property (pop_following |-> following_tag.pointer == current_tag.pointer &&
