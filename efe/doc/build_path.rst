@@ -48,6 +48,7 @@ Port                               Dir   Type                 Meaning
 ``fetch_ftq_ready_o``              out   logic                the block is taken in this cycle
 ``fetch_ftq_straddle_valid_o``     out   logic                a block's start moved two bytes on (registered)
 ``fetch_ftq_straddle_pointer_o``   out   ``ftq_pointer_t``    the block whose start moved
+``ftq_fetch_end_i``                in    ``block_end_t``      end of a block taken before its prediction
 ``ftq_kill_i``                     in    ``kill_t``           flush, core or front-end redirect in this cycle
 ``ftq_fetch_prefetch_i``           in    ``prefetch_t``       prefetch candidate
 ``fetch_ftq_prefetch_ready_o``     out   logic                the candidate is taken
@@ -98,6 +99,14 @@ window, owned by the block, and takes the next block in a later cycle. An
 extra read that turns out not to be needed is dropped at F2 when it reaches
 the head of the buffer. A request not yet taken is withdrawn at a kill.
 
+A block can be handed over before its prediction is written, with
+``end_pending`` set. Its ``end_offset`` and ``ends_taken`` are then read from
+``ftq_fetch_end_i`` once, in the cycle the block is taken or later, and F2
+waits for them. An end presented in the cycle of the block's pass is used
+directly, so an end from a flop in cycle 3 keeps the latency of section 1.
+Until its end has come, the block counts as reaching the window end and not
+taken when the next request is chosen. The input defaults to no end.
+
 ``fetch_ftq_ready_o`` depends on the presented block and on
 ``memory_fetch_ready_i`` through gates, so the FTQ must not make its valid
 depend on the ready.
@@ -120,6 +129,7 @@ Field             Meaning
 ``start_offset``  half-word offset of the block's start
 ``end_offset``    last admitted offset of the block
 ``ends_taken``    the block ends on a predicted-taken slot
+``end_known``     the two fields above are valid
 ``epoch``         epoch of the request
 ================= =========================================================
 
@@ -273,8 +283,10 @@ encoding in its immediate, 16 bits zero-extended for a compressed one.
 
 The bound checkers ``efe_fetch_checker`` and ``efe_decode_checker`` assert
 the request handshake and epoch, the buffer occupancy, the cancel after
-every kill, the epoch and FTQ order of every window taken at F2 and of every
-extra read consumed for a straddle, the hold and kill behaviour of both
+every kill, that every window taken at F2 has the current epoch and belongs
+to the oldest block taken and not yet passed, the owner of every extra read
+consumed for a straddle, that every block end lands and that F2 waits for
+it, the hold and kill behaviour of both
 chunk registers, packed slots, and the zero fetch-fault micro-op. They are
 bound with ``bind efe_fetch efe_fetch_checker u_fetch_checker (.*)`` and
 ``bind efe_decode efe_decode_checker u_decode_checker (.*)``.
