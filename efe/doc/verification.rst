@@ -143,6 +143,9 @@ Test               Stimulus
 ``noncanonical``   a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
                    the canonical range, where a 32-bit instruction straddles into the
                    non-canonical half
+``remap``          a supervisor-mode loop on a page that the memory side maps to one of
+                   two physical pages with different code at every SFENCE.VMA, reached
+                   by ECALL and a machine-mode handler
 ``measure``        the target measurements of section 4 on built loops
 ================== =========================================================================
 
@@ -240,9 +243,8 @@ Memory side                     requests, answers, faults, cancels, cancelled re
 =========
 
 Fields of a micro-op from a rewritten window are not compared until the next
-invalidate (section 3). The directed accuracy tests of the
-loop exit, call depth and indirect target and the unit testbench of the
-direction predictor are not written. A predicted return target is not
+invalidate (section 3). The directed accuracy tests of the loop exit, call
+depth and indirect target are not written. A predicted return target is not
 checked against a return-stack model.
 
 7. Unit testbenches

@@ -60,6 +60,9 @@ class efe_core;
   longint unsigned commit_index;
   bit              on_correct_path;
   bit              interrupts_allowed;
+  bit              remap_on_sfence;
+  bit              remapped;
+  longint unsigned remaps;
 
   // Delivery state
   efe_entry        window[$];
@@ -205,6 +208,14 @@ class efe_core;
     record.privilege_after = privilege_e'(efe_iss_privilege());
     record.flush           = record.trap ? FLUSH_NONE : efe_flush_kind(record.bits, length);
     records.push_back(record);
+
+    // The remapped page takes effect with the SFENCE.VMA that the model ran
+    if (remap_on_sfence && record.flush == FLUSH_SFENCE) begin
+      remapped = !remapped;
+      remaps++;
+      efe_iss_map_page(longint'(REMAP_VIRTUAL),
+                       longint'(remapped ? REMAP_OTHER : REMAP_PHYSICAL), REMAP_PERMISSIONS);
+    end
     return record;
   endfunction
 

@@ -96,6 +96,10 @@ class efe_assembler;
     word({12'(immediate), rs1, 3'b000, rd, 7'h67});
   endfunction
 
+  function void csrr(logic [4:0] rd, logic [11:0] csr);
+    word({csr, 5'd0, 3'b010, rd, 7'h73});
+  endfunction
+
   function void c_nop();
     half(16'h0001);
   endfunction
@@ -254,5 +258,50 @@ function automatic pc_t efe_build_noncanonical_loop(efe_assembler assembler, pc_
   assembler.addi(REG_A0, REG_A0, 1);
   assembler.c_addi(REG_A1, 1);
   assembler.addi(REG_A2, REG_A2, 1);
+  return base;
+endfunction
+
+// Supervisor-mode loop on a page that the testbench maps to one of two
+// physical pages, with different code, at every SFENCE.VMA. Each pass ends
+// in an ECALL whose machine-mode handler runs SFENCE.VMA and returns.
+
+function automatic pc_t efe_build_remap_program(efe_assembler assembler, pc_t base);
+  pc_t handler;
+  handler = base + 64'h100;
+
+  // Machine mode: handler, translation on, return to supervisor mode
+  assembler.at = base;
+  assembler.lui(REG_T0, int'(handler >> 12));
+  assembler.addi(REG_T0, REG_T0, int'(handler & 64'hFFF));
+  assembler.csrw(12'h305, REG_T0);
+  assembler.addi(REG_T0, 5'd0, 1);
+  assembler.slli(REG_T0, REG_T0, 63);
+  assembler.csrw(12'h180, REG_T0);
+  assembler.lui(REG_T0, 1);
+  assembler.addi(REG_T0, REG_T0, -2048);
+  assembler.csrw(12'h300, REG_T0);
+  assembler.lui(REG_T0, int'(REMAP_VIRTUAL >> 12));
+  assembler.csrw(12'h341, REG_T0);
+  assembler.lui(REG_S1, 1);
+  assembler.word(32'h3020_0073);
+
+  assembler.at = handler;
+  assembler.csrr(REG_T0, 12'h341);
+  assembler.addi(REG_T0, REG_T0, 4);
+  assembler.csrw(12'h341, REG_T0);
+  assembler.word(32'h1200_0073);
+  assembler.word(32'h3020_0073);
+
+  // The two physical pages differ in their first instruction only
+  for (int page = 0; page < 2; page++) begin
+    assembler.at = page == 0 ? REMAP_PHYSICAL : REMAP_OTHER;
+    if (page == 0) assembler.addi(REG_A0, REG_A0, 1);
+    else assembler.addi(REG_A1, REG_A1, 1);
+    assembler.word(32'h0000_0073);
+    assembler.addi(REG_S1, REG_S1, -1);
+    assembler.bne(REG_S1, 5'd0, assembler.at - 64'd12);
+    assembler.jal(5'd0, assembler.at);
+  end
+  efe_iss_map_page(longint'(REMAP_VIRTUAL), longint'(REMAP_PHYSICAL), REMAP_PERMISSIONS);
   return base;
 endfunction

@@ -27,6 +27,14 @@ function automatic longint unsigned efe_mix(longint unsigned value);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Remapped page of the remap test
+// ----------------------------------------------------------------------------
+localparam logic [63:0] REMAP_VIRTUAL     = 64'h4_0000;
+localparam logic [63:0] REMAP_PHYSICAL    = 64'h5_0000;
+localparam logic [63:0] REMAP_OTHER       = 64'h6_0000;
+localparam int          REMAP_PERMISSIONS = 'h5;
+
+// ----------------------------------------------------------------------------
 // Random numbers
 // ----------------------------------------------------------------------------
 // A private generator keeps the stimulus identical on both simulators.

@@ -250,17 +250,21 @@ endtask
 // ----------------------------------------------------------------------------
 // Interrupts, and fetch faults at non-canonical PCs, on built loops
 // ----------------------------------------------------------------------------
-task automatic built_loop(bit noncanonical);
+task automatic built_loop(string kind);
   pc_t             entry;
   longint unsigned failed_at;
+  bit              noncanonical;
+  noncanonical = kind == "noncanonical";
   efe_iss_clear_memory();
   if (noncanonical) entry = efe_build_noncanonical_loop(assembler, 64'h1_3000);
+  else if (kind == "remap") entry = efe_build_remap_program(assembler, 64'h1_4000);
   else entry = efe_build_interrupt_loop(assembler, 64'h1_2000);
+  core.remap_on_sfence = kind == "remap";
   core.text_low           = 64'h1_0000;
   core.text_high          = 64'h2_0000;
   core.trace_loaded       = 1'b0;
-  core.interrupts_allowed = !noncanonical;
-  knobs.interrupt_permille = noncanonical ? 0 : 8;
+  core.interrupts_allowed = kind == "interrupt";
+  knobs.interrupt_permille = (kind == "interrupt") ? 8 : 0;
   void'(efe_iss_reset(longint'(entry), 3));
   core.restart_program();
   program_loaded = 1'b1;
@@ -277,7 +281,8 @@ task automatic built_loop(bit noncanonical);
       break;
     end
   end
-  if (!noncanonical && core.interrupts == 0) efe_fail("no interrupt was taken");
+  if (kind == "interrupt" && core.interrupts == 0) efe_fail("no interrupt was taken");
+  if (kind == "remap" && core.remaps < 4) efe_fail("fewer than four remaps");
   if (noncanonical && core.trap_flushes < 4) efe_fail("fewer than four fetch-fault traps");
 endtask
 
@@ -296,8 +301,7 @@ task automatic run_test();
       run_program();
     end
     "measure": measure();
-    "interrupt": built_loop(1'b0);
-    "noncanonical": built_loop(1'b1);
+    "interrupt", "noncanonical", "remap": built_loop(test_name);
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
@@ -312,7 +316,8 @@ task automatic finish_test();
   $display("cover: trap flushes %0d, flushes after commit %0d, quiet flushes %0d, interrupts %0d, invalidates %0d",
            core.trap_flushes, core.after_flushes, core.quiet_flushes, core.interrupts,
            core.invalidates);
-  $display("cover: redirects beside a flush %0d, resets %0d", core.ignored_redirects, resets);
+  $display("cover: redirects beside a flush %0d, resets %0d, remaps %0d", core.ignored_redirects,
+           resets, core.remaps);
   $display("cover: fetch faults %0d, illegal %0d, compressed %0d, straddling %0d, underflows %0d",
            core.fault_uops, core.illegal_uops, core.compressed_uops, core.straddles,
            core.underflows);
