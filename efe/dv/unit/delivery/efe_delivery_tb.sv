@@ -218,6 +218,37 @@ module efe_delivery_tb;
         redirects++;
       end
 
+      // A second redirect in the cycle after the first, naming the same
+      // micro-op
+      if ((cycle % 700 == 351) && (pending.size() > 0)) begin
+        delivered_t named;
+        named                             = pending[$];
+        redirect.valid                    = 1'b1;
+        redirect.ftq_pointer              = named.pointer;
+        redirect.kind                     = KIND_NONE;
+        redirect.frontend.history_pointer = HISTORY_POINTER_W'(named.offset);
+        redirect.pc                       = expected;
+        redirects++;
+      end
+
+      // A flush and a redirect in one cycle: the flush wins
+      if ((cycle % 1100 == 550) && (pending.size() > 0)) begin
+        delivered_t named;
+        named                             = pending[$];
+        redirect.valid                    = 1'b1;
+        redirect.ftq_pointer              = named.pointer;
+        redirect.kind                     = KIND_NONE;
+        redirect.frontend.history_pointer = HISTORY_POINTER_W'(named.offset);
+        redirect.pc                       = expected;
+        flush.valid                       = 1'b1;
+        flush.pc                          = jump_pc;
+        flush.privilege                   = PRIVILEGE_MACHINE;
+        pending.delete();
+        commit   = '0;
+        expected = jump_pc;
+        flushes++;
+      end
+
       // Flush with invalidate back to the start
       if (cycle % 1500 == 1499) begin
         flush.valid      = 1'b1;
