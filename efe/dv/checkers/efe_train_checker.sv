@@ -97,7 +97,7 @@ module efe_train_checker
 
   truncated_block_writes_counters_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ftq_train_entry_i.valid && train_ftq_ready_o && ftq_train_entry_i.truncated) |=>
+    (ftq_train_entry_i.valid && !train_predict_clearing_o && ftq_train_entry_i.truncated) |=>
       (!update.btb_write && !update.indirect_write
        && !(update.next_block_write && update.next_block_entry.valid)))
   else $error("truncated block wrote a target table");
