@@ -147,6 +147,9 @@ Test               Stimulus
                    two physical pages with different code at every SFENCE.VMA, reached
                    by ECALL and a machine-mode handler
 ``measure``        the target measurements of section 4 on built loops
+``accuracy``       loops of trip count 4 and 16 inside an outer loop, and a recursion
+                   32 calls deep, after training; the loop exits and the returns must
+                   be predicted (at most 0.02 mispredicts per run)
 ================== =========================================================================
 
 The compiled programs include one that rewrites three of its instructions
@@ -243,9 +246,9 @@ Memory side                     requests, answers, faults, cancels, cancelled re
 =========
 
 Fields of a micro-op from a rewritten window are not compared until the next
-invalidate (section 3). The directed accuracy tests of the loop exit, call
-depth and indirect target are not written. A predicted return target is not
-checked against a return-stack model.
+invalidate (section 3). The directed accuracy test of an indirect target that
+follows the last branch directions is not written. A predicted return target
+is not checked against a return-stack model.
 
 7. Unit testbenches
 ===================

@@ -112,6 +112,8 @@ class efe_core;
   bit              latency_seen;
   pc_t             count_pc;
   longint unsigned count_hits;
+  pc_t             watch_pc;
+  longint unsigned watch_mispredicts;
 
   // Counts
   longint unsigned delivered;
@@ -572,6 +574,7 @@ class efe_core;
         if (entry.actual_next != entry.path_next) begin
           if (entry.early_done) second_redirects++;
           else mispredicts++;
+          if (entry.slot.pc == watch_pc) watch_mispredicts++;
           redirect = redirect_of(entry, entry.actual_next, 1'b0, entry.actual_taken);
           choose(i, entry.actual_next, 1'b0);
           return redirect;

@@ -100,6 +100,16 @@ class efe_assembler;
     word({csr, 5'd0, 3'b010, rd, 7'h73});
   endfunction
 
+  function void sd(logic [4:0] rs2, logic [4:0] rs1, int immediate);
+    logic [11:0] offset;
+    offset = 12'(immediate);
+    word({offset[11:5], rs2, rs1, 3'b011, offset[4:0], 7'h23});
+  endfunction
+
+  function void ld(logic [4:0] rd, logic [4:0] rs1, int immediate);
+    word({12'(immediate), rs1, 3'b011, rd, 7'h03});
+  endfunction
+
   function void c_nop();
     half(16'h0001);
   endfunction
@@ -124,6 +134,7 @@ endclass
 
 // Register numbers
 localparam logic [4:0] REG_RA  = 5'd1;
+localparam logic [4:0] REG_SP  = 5'd2;
 localparam logic [4:0] REG_T0  = 5'd5;
 localparam logic [4:0] REG_T1  = 5'd6;
 localparam logic [4:0] REG_S1  = 5'd9;
@@ -304,4 +315,60 @@ function automatic pc_t efe_build_remap_program(efe_assembler assembler, pc_t ba
   end
   efe_iss_map_page(longint'(REMAP_VIRTUAL), longint'(REMAP_PHYSICAL), REMAP_PERMISSIONS);
   return base;
+endfunction
+
+// Outer loop around an inner loop of a fixed trip count; returns the inner
+// loop's closing branch
+function automatic pc_t efe_build_trip_loop(efe_assembler assembler, pc_t base, int trips,
+                                            output pc_t entry);
+  pc_t outer;
+  pc_t inner;
+  pc_t branch;
+  entry        = base;
+  assembler.at = base;
+  assembler.lui(REG_S1, TRIP_UPPER);
+  outer = assembler.at;
+  assembler.addi(REG_T1, 5'd0, trips);
+  inner = assembler.at;
+  assembler.addi(REG_A0, REG_A0, 1);
+  assembler.addi(REG_T1, REG_T1, -1);
+  branch = assembler.at;
+  assembler.bne(REG_T1, 5'd0, inner);
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, outer);
+  assembler.jal(5'd0, assembler.at);
+  return branch;
+endfunction
+
+// Recursion of a fixed call depth; returns the function's return
+function automatic pc_t efe_build_recursion(efe_assembler assembler, pc_t base, int depth,
+                                            output pc_t entry);
+  pc_t function_start;
+  pc_t done;
+  pc_t loop;
+  function_start = base + 64'h100;
+  done           = function_start + 64'd28;
+
+  entry        = base;
+  assembler.at = base;
+  assembler.lui(REG_S1, TRIP_UPPER);
+  assembler.lui(REG_SP, 32'h30);
+  loop = assembler.at;
+  assembler.addi(REG_A0, 5'd0, depth - 1);
+  assembler.jal(REG_RA, function_start);
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, loop);
+  assembler.jal(5'd0, assembler.at);
+
+  assembler.at = function_start;
+  assembler.beq(REG_A0, 5'd0, done);
+  assembler.addi(REG_SP, REG_SP, -16);
+  assembler.sd(REG_RA, REG_SP, 0);
+  assembler.addi(REG_A0, REG_A0, -1);
+  assembler.jal(REG_RA, function_start);
+  assembler.ld(REG_RA, REG_SP, 0);
+  assembler.addi(REG_SP, REG_SP, 16);
+  if (assembler.at != done) efe_fail("recursion laid out wrongly");
+  assembler.word(32'h0000_8067);
+  return done;
 endfunction

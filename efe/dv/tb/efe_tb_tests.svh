@@ -287,6 +287,52 @@ task automatic built_loop(string kind);
 endtask
 
 // ----------------------------------------------------------------------------
+// Directed prediction accuracy
+// ----------------------------------------------------------------------------
+// Mispredicts of one branch per execution of it, after training
+task automatic accuracy_phase(string name, pc_t entry, int index, pc_t watched, int per_run,
+                              int warm, int cycles);
+  longint unsigned mispredicts;
+  longint unsigned runs;
+  real             rate;
+  start_phase(entry, index, CONTROL_ALL);
+  wait_cycles(warm);
+  core.watch_pc = watched;
+  core.count_pc = watched;
+  mispredicts   = core.watch_mispredicts;
+  runs          = core.count_hits;
+  wait_cycles(cycles);
+  runs = (core.count_hits - runs) / per_run;
+  rate = (runs != 0) ? real'(core.watch_mispredicts - mispredicts) / real'(runs) : 1.0;
+  figure(name, $sformatf("%.3f mispredicts per run over %0d runs", rate, runs), "0",
+         runs != 0 && rate <= 0.02);
+endtask
+
+task automatic accuracy();
+  pc_t entry_loop;
+  pc_t entry_recursion;
+  pc_t exit_branch;
+  pc_t short_exit;
+  pc_t entry_short;
+  pc_t return_pc;
+  knobs.quiet();
+  efe_iss_clear_memory();
+  exit_branch = efe_build_trip_loop(assembler, 64'h1_5000, 16, entry_loop);
+  short_exit  = efe_build_trip_loop(assembler, 64'h1_5400, 4, entry_short);
+  return_pc   = efe_build_recursion(assembler, 64'h1_6000, 32, entry_recursion);
+  core.text_low     = 64'h1_0000;
+  core.text_high    = 64'h2_0000;
+  core.trace_loaded = 1'b0;
+  void'(efe_iss_reset(longint'(entry_loop), 3));
+  core.restart_program();
+  program_loaded = 1'b1;
+  release_reset();
+  accuracy_phase("loop exit of trip count 4", entry_short, 6, short_exit, 4, 6000, 3000);
+  accuracy_phase("loop exit of trip count 16", entry_loop, 7, exit_branch, 16, 6000, 3000);
+  accuracy_phase("returns at call depth 32", entry_recursion, 8, return_pc, 33, 3000, 3000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Selection and report
 // ----------------------------------------------------------------------------
 task automatic run_test();
@@ -302,6 +348,7 @@ task automatic run_test();
     end
     "measure": measure();
     "interrupt", "noncanonical", "remap": built_loop(test_name);
+    "accuracy": accuracy();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
