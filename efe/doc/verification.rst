@@ -234,6 +234,8 @@ Flushes after commit            MRET, SRET, FENCE.I, SFENCE.VMA, satp
 Quiet flushes, invalidates      flushes to the next instruction, with invalidate
 Redirects beside a flush        meeting rule of flush and core redirect
 Resets                          resets in mid-traffic
+Remaps                          SFENCE.VMA that moved the remapped page
+Rewritten windows               field mismatches in windows rewritten before an invalidate
 Fetch faults, illegal           micro-ops with an exception
 Compressed, straddling          16-bit micro-ops, 32-bit micro-ops in a window's last half-word
 Underflows                      returns predicted with the return stack empty
