@@ -28,8 +28,16 @@ module efe_top_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Flops take an asynchronous reset that was already low at time zero only
+  // at the first clock edge, so the check starts one edge later
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
   quiet_in_reset :
-  assert property (!rst_sync_n |-> !efe_rename_group_o[0].valid && !efe_memory_request_o.valid
+  assert property (started_q && !rst_sync_n |-> !efe_rename_group_o[0].valid && !efe_memory_request_o.valid
                                    && !efe_memory_cancel_o.valid && !efe_memory_prefetch_o.valid
                                    && !efe_csr_ready_o)
   else $error("output active while the block is in reset");
