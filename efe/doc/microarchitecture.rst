@@ -134,8 +134,9 @@ Cycle Cache hit                                    Cache miss, answer in the req
 ===== ============================================ ==============================================
 
 A straddling first instruction adds the read of the second window. The
-bring-up test of section 10 measured 7 cycles after a flush with invalidate
-on the small build.
+measure line of ``make test`` (large build, seed 141) gave 4 cycles on a hit,
+7 on a miss and 8 on a miss with a straddling first instruction, which are
+the targets.
 
 The missed block reaches fetch in cycle 1, before P2 has predicted it, as a
 block that ends not taken at the window end. The check cuts it at its
