@@ -42,6 +42,7 @@ class efe_memory;
 
   function void reset();
     pending.delete();
+    forget_windows();
     due_floor = 0;
   endfunction
 
