@@ -49,8 +49,9 @@ Instance          Module                     Job
 
 Every unit runs from the synchronized reset. Every output of ``efe_top``
 comes from a flop: the rename group from the queue's output flops, the
-request, cancel and prefetch from flops in ``efe_fetch``, and the register
-port from ``efe_csr``. The top level gathers one ``statistics_t`` per cycle
+request, cancel and prefetch from flops in ``efe_fetch``, the register read
+data from ``efe_csr`` and the register ready from a copy of the reset
+synchronizer's last stage. The top level gathers one ``statistics_t`` per cycle
 from the event outputs of the units. The table gives the source of each
 field.
 
