@@ -323,13 +323,15 @@ stream path.
 ==========
 
 The paths of the build path at 2.78 ns are listed below as read from the
-RTL. They have not been synthesized.
+RTL. The block's timing figures come from ``make synth``.
 
 * Handout to request: the presented block is compared with the window after
   the last block (49-bit equality), which selects between the block and an
   extra read for the request flop and drives ``fetch_ftq_ready_o``. The
   block arrives after the micro-op cache's tag compare in cycle 1.
 * ``memory_fetch_ready_i`` reaches ``fetch_ftq_ready_o`` through gates only.
+* The answer's valid, which arrives late, enables the bytes of one
+  fetch-buffer entry (256 flops in the large build) through a buffer tree.
 * F2: head mux of four entries, the 16-stage start chain and the straddle
   test feed the pass register and the buffer pointers.
 * F3: 16 rank counts, W compares each and a 16-way mux of 32 bits per slot.
@@ -353,5 +355,7 @@ RTL. They have not been synthesized.
 * The fault value is exact for every PC except a redirect or flush target
   that is itself non-canonical, whose upper bits the block does not keep.
 * The bring-up tests do not cover non-canonical PCs, privilege modes other
-  than machine mode, or the stream path, and the units have not been
-  synthesized.
+  than machine mode, or the stream path.
+* The top level does not drive ``ftq_fetch_end_i`` yet: the FTQ hands a
+  restart block over as one that reaches the window end and cuts it at the
+  check, so the input stays at its default.
