@@ -286,23 +286,28 @@ entry. Nothing is written when the new entry equals the stored one.
 =======================
 
 The next-block predictor holds ``NEXT_BLOCK_ENTRIES`` entries in flops, each a
-valid bit, a tag ``s[N:1]`` with ``N`` = min(24, ``VA_BITS``-1), and a next
-PC. It is searched in P0 with the block's start, and the lowest valid entry
-whose tag matches gives the P0 choice for the next block. A miss chooses the
-end of the aligned window. Training of a committed block, with the
-predictor enabled:
+valid bit, a confident bit, a tag ``s[N:1]`` with ``N`` = min(24,
+``VA_BITS``-1), and a next PC. It is searched in P0 with the block's start,
+and the lowest valid entry whose tag matches gives the P0 choice for the next
+block. A miss chooses the end of the aligned window. Training of a committed
+block, with the predictor enabled, applies the first rule that fits. The
+entry meant is the one that hit at prediction, with its values as read then.
 
-* a block that is not truncated and ended taken writes its start's tag and
-  its recorded next PC into the entry that hit at prediction, or, after a
-  miss, into the entry of a round-robin pointer (zero after reset, advanced
-  by each such write), unless the entry that hit already held that next PC.
-  After a miss the write goes instead to the lowest valid entry that already
-  holds the tag, if any, because a block trained again before its first hit
-  would otherwise take several entries;
-* a block, truncated or not, with no taken transfer invalidates the entry
-  that hit.
+#. A block that is not truncated, ended taken and missed writes a valid
+   entry that is not confident, with its start's tag and its recorded next
+   PC, into the entry of a round-robin pointer (zero after reset, advanced by
+   each such write). The write goes instead to the lowest valid entry that
+   already holds the tag, if any, because a block trained again before its
+   first hit would otherwise take several entries.
+#. A block that is not truncated and ended taken at the entry's next PC sets
+   the entry confident, unless it was.
+#. A block that is not truncated and ended taken elsewhere clears a confident
+   entry's confident bit, and replaces the next PC of an entry that is not
+   confident.
+#. A block, truncated or not, with no taken transfer clears a confident
+   entry's confident bit and invalidates an entry that is not confident.
 
-Reset clears every valid bit.
+Reset clears every valid and confident bit.
 
 6. Target predictors
 ====================
