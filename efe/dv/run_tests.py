@@ -51,7 +51,7 @@ def known_cases(output, test, known):
     else:
         return None
     failures = [line for line in output.splitlines()
-                if line.startswith("ERROR:") or line.startswith("%Error:")]
+                if re.match(r"^(\[[^\]]*\]\s*)?(ERROR:|%Error:)", line)]
     # The testbench counts its own failures, and bound checkers print theirs
     if not failures or sum(1 for line in failures if TESTBENCH_FAILURE in line) != reported:
         return None

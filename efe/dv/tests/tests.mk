@@ -27,6 +27,7 @@ TB_VERILATOR_COMPILE := verilator --binary --timing --assert -Wno-lint -Wno-styl
                         -CFLAGS -O1 -LDFLAGS -lm \
                         --top-module {top} -Mdir {dir} -o simulation {sources}
 TB_VERILATOR_RUN     := {dir}/simulation +verilator+seed+{seed} +verilator+rand+reset+2 \
+                        +verilator+error+limit+100000 \
                         {plusargs}
 
 # ------------------------------------------------------------------------------
