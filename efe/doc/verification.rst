@@ -350,7 +350,9 @@ Random         40,000 cycles: 24 block contexts sharing some PCs and folds, adva
 
 The table gives the results of make unit with seed 1 on the simulator of
 the tool flow. The whole target took 11 s on 2 jobs. Seeds 2 to 6
-(``UNIT_SEED``) pass as well.
+(``UNIT_SEED``) pass as well, and so do the large and small runs on
+Verilator (``UNIT_SIMULATOR=verilator``, seed 1), whose compiles take
+several minutes and are therefore not part of make test.
 
 ============== ======================================================== ===============
 Run            Compared                                                 Result
