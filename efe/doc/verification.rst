@@ -333,8 +333,9 @@ Useful         block A gets a table 0 entry that is right where the bimodal tabl
 Forward        a lookup whose bimodal row is written in its read cycle must see the
                written counters.
 Loop           a branch taken trips - 1 times and then not taken, trips from 2 to 16,
-               with the folds computed from its own outcomes. No mispredict is allowed
-               in the last 5 of 40 runs. In the formal build (one table of four rows)
+               with the folds computed from its own outcomes and each block trained 16
+               blocks after its prediction. No mispredict is allowed in the last 5 of
+               40 runs. In the formal build (one table of four rows)
                loops of 2 to 4 trips are compared with the model only.
 Random         40,000 cycles: 24 block contexts sharing some PCs and folds, advance in
                75 % of cycles with random lookups ignored while it is low, training of

@@ -17,6 +17,7 @@ module efe_direction_unit_tb;
   localparam int unsigned REPORT_LIMIT = 30;
   localparam int unsigned LOOP_RUNS = 40;
   localparam int unsigned LOOP_SETTLED_RUNS = 5;
+  localparam int unsigned LOOP_TRAINING_LAG = 16;
   localparam int unsigned TRAIN_DELAY_MAX = 20;
   localparam int unsigned TRAIN_QUEUE_MAX = 32;
 
@@ -429,11 +430,14 @@ module efe_direction_unit_tb;
   // Directed: loop exit
   // --------------------------------------------------------------------------
   // One conditional branch taken trips - 1 times and then not taken, with
-  // the global history holding its own outcomes. The last runs must be
-  // predicted without a mispredict.
+  // the global history holding its own outcomes. Each block is trained
+  // LOOP_TRAINING_LAG blocks after its prediction, as at commit. The last
+  // runs must be predicted without a mispredict.
   task automatic directed_loop(int unsigned trips, output int unsigned settled_mispredicts);
-    vpc_t pc;
-    bit   history[$];
+    vpc_t            pc;
+    bit              history        [$];
+    direction_meta_t lagging_meta   [$];
+    bit              lagging_outcome[$];
     phase               = $sformatf("loop %0d", trips);
     pc                  = random_pc();
     settled_mispredicts = 0;
@@ -444,7 +448,11 @@ module efe_direction_unit_tb;
         lookup(pc, folds_of(history));
         if (run >= LOOP_RUNS - LOOP_SETTLED_RUNS && slot_seen[0].taken != outcome)
           settled_mispredicts++;
-        train(model.p2_meta, 2'b01, {1'b0, outcome});
+        lagging_meta.push_back(model.p2_meta);
+        lagging_outcome.push_back(outcome);
+        if (lagging_meta.size() > LOOP_TRAINING_LAG)
+          train(lagging_meta.pop_front(), 2'b01, {1'b0, lagging_outcome.pop_front()});
+        else idle(1);
         history.push_front(outcome);
         if (history.size() > LONGEST_HISTORY) void'(history.pop_back());
       end
