@@ -304,8 +304,13 @@ entry meant is the one that hit at prediction, with its values as read then.
 #. A block that is not truncated and ended taken elsewhere clears a confident
    entry's confident bit, and replaces the next PC of an entry that is not
    confident.
-#. A block, truncated or not, with no taken transfer clears a confident
-   entry's confident bit and invalidates an entry that is not confident.
+#. A block that is not truncated and has no taken transfer clears a
+   confident entry's confident bit and invalidates an entry that is not
+   confident.
+
+A truncated block leaves the predictor unchanged. A loop exit that was
+predicted taken is cut at the exit branch, and would otherwise unsettle the
+entry of the loop's block.
 
 Reset clears every valid and confident bit.
 

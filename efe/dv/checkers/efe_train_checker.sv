@@ -99,7 +99,7 @@ module efe_train_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ftq_train_entry_i.valid && !train_predict_clearing_o && ftq_train_entry_i.truncated) |=>
       (!update.btb_write && !update.indirect_write
-       && !(update.next_block_write && update.next_block_entry.confident)))
+       && !update.next_block_write))
   else $error("truncated block wrote a target table");
 
 endmodule : efe_train_checker

@@ -140,7 +140,8 @@ module efe_train
 
   // A disagreeing block first clears an entry's confidence and only then
   // replaces or invalidates it, so a block that mostly ends at one next PC
-  // keeps it. A block cut short still counts as not ending taken.
+  // keeps it. A block cut short leaves the entry alone, because a loop exit
+  // that was predicted taken would otherwise unsettle the entry of the loop.
   always_comb begin
     next_block_write           = 1'b0;
     next_block_allocate        = 1'b0;
@@ -163,7 +164,7 @@ module efe_train
         if (!meta.next_block_confident) begin
           next_block_entry.target = entry.next;
         end
-      end else if (!ends_taken && meta.next_block_hit) begin
+      end else if (!ends_taken && complete && meta.next_block_hit) begin
         next_block_write       = 1'b1;
         next_block_entry.valid = meta.next_block_confident;
       end
