@@ -289,24 +289,26 @@ The next-block predictor holds ``NEXT_BLOCK_ENTRIES`` entries in flops, each a
 valid bit, a confident bit, a tag ``s[N:1]`` with ``N`` = min(24,
 ``VA_BITS``-1), and a next PC. It is searched in P0 with the block's start,
 and the lowest valid entry whose tag matches gives the P0 choice for the next
-block. A miss chooses the end of the aligned window. Training of a committed
-block, with the predictor enabled, applies the first rule that fits. The
-entry meant is the one that hit at prediction, with its values as read then.
+block. A miss chooses the end of the aligned window.
 
-#. A block that is not truncated, ended taken and missed writes a valid
-   entry that is not confident, with its start's tag and its recorded next
-   PC, into the entry of a round-robin pointer (zero after reset, advanced by
-   each such write). The write goes instead to the lowest valid entry that
-   already holds the tag, if any, because a block trained again before its
-   first hit would otherwise take several entries.
-#. A block that is not truncated and ended taken at the entry's next PC sets
-   the entry confident, unless it was.
-#. A block that is not truncated and ended taken elsewhere clears a confident
-   entry's confident bit, and replaces the next PC of an entry that is not
-   confident.
-#. A block that is not truncated and has no taken transfer clears a
-   confident entry's confident bit and invalidates an entry that is not
-   confident.
+Training of a committed block that is not truncated, with the predictor
+enabled, applies the first rule that fits. Unlike the RAM tables, an entry
+that hit is updated from its value at training, not from the value read at
+prediction, because several trips of a loop are predicted before the first
+of them trains.
+
+#. A block that ended taken and missed at prediction writes a valid entry
+   that is not confident, with its start's tag and its recorded next PC, into
+   the entry of a round-robin pointer (zero after reset, advanced by each
+   such write). The write goes instead to the lowest valid entry that already
+   holds the tag, if any, and then counts as a hit.
+#. A block whose entry hit and no longer holds its tag, or is no longer
+   valid, changes nothing.
+#. A block that ended taken at the entry's next PC sets the entry confident.
+#. A block that ended taken elsewhere clears a confident entry's confident
+   bit, and replaces the next PC of an entry that is not confident.
+#. A block with no taken transfer clears a confident entry's confident bit
+   and invalidates an entry that is not confident.
 
 A truncated block leaves the predictor unchanged. A loop exit that was
 predicted taken is cut at the exit branch, and would otherwise unsettle the

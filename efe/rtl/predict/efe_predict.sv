@@ -187,7 +187,6 @@ module efe_predict
   logic   [NEXT_BLOCK_ENTRIES-1:0][NEXT_BLOCK_TAG_W-1:0] next_block_tag_q;
   vpc_t   [NEXT_BLOCK_ENTRIES-1:0]                       next_block_target_q;
   logic   [NEXT_BLOCK_ENTRIES-1:0]                       next_block_confident_q;
-  logic                                                  p0_next_block_confident;
 
   assign p0_valid = restart.valid || p0_valid_q;
   assign p0_pc    = restart.valid ? restart_pc : p0_pc_q;
@@ -204,32 +203,62 @@ module efe_predict
     p0_next_block_hit = 1'b0;
     p0_next_block_index = '0;
     p0_next_block_target = '0;
-    p0_next_block_confident = 1'b0;
     for (int entry = NEXT_BLOCK_ENTRIES - 1; entry >= 0; entry--) begin
       if (next_block_valid_q[entry] && (next_block_tag_q[entry] == tag)) begin
-        p0_next_block_hit       = enable;
-        p0_next_block_index     = NEXT_BLOCK_INDEX_W'(entry);
-        p0_next_block_target    = next_block_target_q[entry];
-        p0_next_block_confident = next_block_confident_q[entry];
+        p0_next_block_hit    = enable;
+        p0_next_block_index  = NEXT_BLOCK_INDEX_W'(entry);
+        p0_next_block_target = next_block_target_q[entry];
       end
     end
     p0_next = p0_next_block_hit ? p0_next_block_target : vpc_window_end(p0_pc);
   end
 
-  // Next-block entries, written by training. A new block whose tag is
-  // already held rewrites that entry, so a block trained several times
-  // before its first hit takes one entry.
-  logic [NEXT_BLOCK_INDEX_W-1:0] next_block_write_index;
+  // Next-block training. The entry that hit is updated from its current
+  // value in flops, not from the value read at prediction, because several
+  // trips of a loop are in flight before the first of them trains. A new
+  // block whose tag is already held takes that entry.
+  next_block_entry_t                          next_block_train;
+  logic                                       next_block_match;
+  logic                                       next_block_update;
+  logic              [NEXT_BLOCK_INDEX_W-1:0] next_block_write_index;
+  logic                                       next_block_valid_d;
+  logic                                       next_block_confident_d;
+  vpc_t                                       next_block_target_d;
+
+  assign next_block_train = train_predict_update_i.next_block_entry;
+  assign next_block_update = train_predict_update_i.next_block_write
+                           && (train_predict_update_i.next_block_allocate || next_block_match);
 
   always_comb begin
     next_block_write_index = train_predict_update_i.next_block_index;
     if (train_predict_update_i.next_block_allocate) begin
       for (int entry = NEXT_BLOCK_ENTRIES - 1; entry >= 0; entry--) begin
-        if (next_block_valid_q[entry]
-            && (next_block_tag_q[entry] == train_predict_update_i.next_block_entry.tag)) begin
+        if (next_block_valid_q[entry] && (next_block_tag_q[entry] == next_block_train.tag)) begin
           next_block_write_index = NEXT_BLOCK_INDEX_W'(entry);
         end
       end
+    end
+    next_block_match = next_block_valid_q[next_block_write_index]
+                     && (next_block_tag_q[next_block_write_index] == next_block_train.tag);
+
+    next_block_valid_d = next_block_valid_q[next_block_write_index];
+    next_block_confident_d = next_block_confident_q[next_block_write_index];
+    next_block_target_d = next_block_target_q[next_block_write_index];
+    if (train_predict_update_i.next_block_allocate && !next_block_match) begin
+      next_block_valid_d     = 1'b1;
+      next_block_confident_d = 1'b0;
+      next_block_target_d    = next_block_train.target;
+    end else if (next_block_match && next_block_train.valid
+                 && (next_block_target_d == next_block_train.target)) begin
+      next_block_confident_d = 1'b1;
+    end else if (next_block_match && next_block_train.valid) begin
+      next_block_confident_d = 1'b0;
+      if (!next_block_confident_q[next_block_write_index]) begin
+        next_block_target_d = next_block_train.target;
+      end
+    end else if (next_block_match) begin
+      next_block_confident_d = 1'b0;
+      next_block_valid_d     = next_block_confident_q[next_block_write_index];
     end
   end
 
@@ -237,17 +266,16 @@ module efe_predict
     if (!rst_ni) begin
       next_block_valid_q     <= '0;
       next_block_confident_q <= '0;
-    end else if (train_predict_update_i.next_block_write) begin
-      next_block_valid_q[next_block_write_index] <= train_predict_update_i.next_block_entry.valid;
-      next_block_confident_q[next_block_write_index] <=
-        train_predict_update_i.next_block_entry.confident;
+    end else if (next_block_update) begin
+      next_block_valid_q[next_block_write_index]     <= next_block_valid_d;
+      next_block_confident_q[next_block_write_index] <= next_block_confident_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (train_predict_update_i.next_block_write) begin
-      next_block_tag_q[next_block_write_index] <= train_predict_update_i.next_block_entry.tag;
-      next_block_target_q[next_block_write_index] <= train_predict_update_i.next_block_entry.target;
+    if (next_block_update) begin
+      next_block_tag_q[next_block_write_index]    <= next_block_train.tag;
+      next_block_target_q[next_block_write_index] <= next_block_target_d;
     end
   end
 
@@ -259,16 +287,12 @@ module efe_predict
   vpc_t                          p1_next_q;
   logic                          p1_next_block_hit_q;
   logic [NEXT_BLOCK_INDEX_W-1:0] p1_next_block_index_q;
-  vpc_t                          p1_next_block_target_q;
-  logic                          p1_next_block_confident_q;
 
   logic                          p2_valid_q;
   vpc_t                          p2_pc_q;
   vpc_t                          p2_next_q;
   logic                          p2_next_block_hit_q;
   logic [NEXT_BLOCK_INDEX_W-1:0] p2_next_block_index_q;
-  vpc_t                          p2_next_block_target_q;
-  logic                          p2_next_block_confident_q;
 
   logic                          advance;
   logic                          p2_fire;
@@ -303,18 +327,14 @@ module efe_predict
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      p1_pc_q                   <= p0_pc;
-      p1_next_q                 <= p0_next;
-      p1_next_block_hit_q       <= p0_next_block_hit;
-      p1_next_block_index_q     <= p0_next_block_index;
-      p1_next_block_target_q    <= p0_next_block_target;
-      p1_next_block_confident_q <= p0_next_block_confident;
-      p2_pc_q                   <= p1_pc_q;
-      p2_next_q                 <= p1_next_q;
-      p2_next_block_hit_q       <= p1_next_block_hit_q;
-      p2_next_block_index_q     <= p1_next_block_index_q;
-      p2_next_block_target_q    <= p1_next_block_target_q;
-      p2_next_block_confident_q <= p1_next_block_confident_q;
+      p1_pc_q               <= p0_pc;
+      p1_next_q             <= p0_next;
+      p1_next_block_hit_q   <= p0_next_block_hit;
+      p1_next_block_index_q <= p0_next_block_index;
+      p2_pc_q               <= p1_pc_q;
+      p2_next_q             <= p1_next_q;
+      p2_next_block_hit_q   <= p1_next_block_hit_q;
+      p2_next_block_index_q <= p1_next_block_index_q;
     end
   end
 
@@ -535,39 +555,37 @@ module efe_predict
   always_comb begin
     block_prediction_t block;
 
-    block.valid                     = p2_valid_q && !restart.valid;
-    block.start                     = p2_pc_q;
-    block.slot                      = p2_slot;
-    block.taken                     = p2_taken;
-    block.taken_slot                = p2_taken_slot;
-    block.target                    = p2_target;
-    block.next                      = p2_next;
-    block.ras_underflow             = p2_ras_underflow;
+    block.valid                 = p2_valid_q && !restart.valid;
+    block.start                 = p2_pc_q;
+    block.slot                  = p2_slot;
+    block.taken                 = p2_taken;
+    block.taken_slot            = p2_taken_slot;
+    block.target                = p2_target;
+    block.next                  = p2_next;
+    block.ras_underflow         = p2_ras_underflow;
 
-    block.state.ghist_pointer       = ghist_pointer_q;
-    block.state.index_fold          = folds_q.index_fold;
-    block.state.tag_fold            = folds_q.tag_fold;
-    block.state.tag_fold_short      = folds_q.tag_fold_short;
-    block.state.record_fold         = folds_q.record_fold;
-    block.state.outgoing            = p2_outgoing;
-    block.state.path_history        = path_q;
-    block.state.ras_pointer         = ras_pointer;
-    block.state.ras_top             = vpc_full(ras_top);
-    block.state.ras_depth           = ras_depth;
+    block.state.ghist_pointer   = ghist_pointer_q;
+    block.state.index_fold      = folds_q.index_fold;
+    block.state.tag_fold        = folds_q.tag_fold;
+    block.state.tag_fold_short  = folds_q.tag_fold_short;
+    block.state.record_fold     = folds_q.record_fold;
+    block.state.outgoing        = p2_outgoing;
+    block.state.path_history    = path_q;
+    block.state.ras_pointer     = ras_pointer;
+    block.state.ras_top         = vpc_full(ras_top);
+    block.state.ras_depth       = ras_depth;
 
     // Training metadata, with neutral values where the tables were not used
-    block.meta.direction            = direction_meta_p2;
-    block.meta.btb_hit              = btb_hit_p2;
-    block.meta.btb_way              = btb_way_p2;
-    block.meta.btb_set              = btb_set_p2;
-    block.meta.btb_slot             = btb_slot_p2;
-    block.meta.next_block_hit       = p2_next_block_hit_q;
-    block.meta.next_block_index     = p2_next_block_index_q;
-    block.meta.next_block_target    = p2_next_block_target_q;
-    block.meta.next_block_confident = p2_next_block_confident_q;
-    block.meta.indirect_valid       = indirect_valid_p2;
-    block.meta.indirect_index       = indirect_index_p2;
-    block.meta.indirect_target      = indirect_target_p2;
+    block.meta.direction        = direction_meta_p2;
+    block.meta.btb_hit          = btb_hit_p2;
+    block.meta.btb_way          = btb_way_p2;
+    block.meta.btb_set          = btb_set_p2;
+    block.meta.btb_slot         = btb_slot_p2;
+    block.meta.next_block_hit   = p2_next_block_hit_q;
+    block.meta.next_block_index = p2_next_block_index_q;
+    block.meta.indirect_valid   = indirect_valid_p2;
+    block.meta.indirect_index   = indirect_index_p2;
+    block.meta.indirect_target  = indirect_target_p2;
     if (!p2_predicting) begin
       block.meta.direction.bimodal_counter  = {BRANCH_SLOTS{BIMODAL_WEAK_NOT_TAKEN}};
       block.meta.direction.provider         = '0;

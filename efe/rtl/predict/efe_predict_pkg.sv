@@ -145,8 +145,6 @@ package efe_predict_pkg;
     btb_slot_t [BRANCH_SLOTS-1:0]  btb_slot;
     logic                          next_block_hit;
     logic [NEXT_BLOCK_INDEX_W-1:0] next_block_index;
-    vpc_t                          next_block_target;
-    logic                          next_block_confident;
     logic                          indirect_valid;
     logic [INDIRECT_INDEX_W-1:0]   indirect_index;
     vpc_t                          indirect_target;
@@ -233,12 +231,11 @@ package efe_predict_pkg;
   // --------------------------------------------------------------------------
   // Table writes from training
   // --------------------------------------------------------------------------
-  // confident is set by a block that ends again at the entry's next PC, and
-  // an entry that is not confident is the one that a disagreeing block
-  // replaces or invalidates
+  // A next-block write names the block's tag and next PC, with valid set when
+  // the block ended taken; the predictor applies it to the entry's current
+  // value
   typedef struct packed {
     logic                        valid;
-    logic                        confident;
     logic [NEXT_BLOCK_TAG_W-1:0] tag;
     vpc_t                        target;
   } next_block_entry_t;

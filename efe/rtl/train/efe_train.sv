@@ -138,35 +138,25 @@ module efe_train
   logic              [NEXT_BLOCK_INDEX_W-1:0] next_block_index;
   next_block_entry_t                          next_block_entry;
 
-  // A disagreeing block first clears an entry's confidence and only then
-  // replaces or invalidates it, so a block that mostly ends at one next PC
-  // keeps it. A block cut short leaves the entry alone, because a loop exit
+  // The predictor applies the write to the entry's current value: a block
+  // that ends at the entry's next PC sets it confident, and a disagreeing
+  // block first clears the confidence and only then replaces or invalidates
+  // the entry. A block cut short leaves the entry alone, because a loop exit
   // that was predicted taken would otherwise unsettle the entry of the loop.
   always_comb begin
-    next_block_write           = 1'b0;
-    next_block_allocate        = 1'b0;
-    next_block_index           = meta.next_block_index;
-    next_block_entry.valid     = 1'b1;
-    next_block_entry.confident = 1'b0;
-    next_block_entry.tag       = entry.start.address[NEXT_BLOCK_TAG_W:1];
-    next_block_entry.target    = meta.next_block_target;
-    if (trainable && csr_config_i.next_block) begin
-      if (ends_taken && complete && !meta.next_block_hit) begin
-        next_block_write        = 1'b1;
-        next_block_allocate     = 1'b1;
-        next_block_index        = next_block_pointer_q;
-        next_block_entry.target = entry.next;
-      end else if (ends_taken && complete && (meta.next_block_target == entry.next)) begin
-        next_block_write           = !meta.next_block_confident;
-        next_block_entry.confident = 1'b1;
-      end else if (ends_taken && complete) begin
+    next_block_write        = 1'b0;
+    next_block_allocate     = 1'b0;
+    next_block_index        = meta.next_block_index;
+    next_block_entry.valid  = ends_taken;
+    next_block_entry.tag    = entry.start.address[NEXT_BLOCK_TAG_W:1];
+    next_block_entry.target = entry.next;
+    if (complete && csr_config_i.next_block) begin
+      if (ends_taken && !meta.next_block_hit) begin
+        next_block_write    = 1'b1;
+        next_block_allocate = 1'b1;
+        next_block_index    = next_block_pointer_q;
+      end else if (meta.next_block_hit) begin
         next_block_write = 1'b1;
-        if (!meta.next_block_confident) begin
-          next_block_entry.target = entry.next;
-        end
-      end else if (!ends_taken && complete && meta.next_block_hit) begin
-        next_block_write       = 1'b1;
-        next_block_entry.valid = meta.next_block_confident;
       end
     end
   end
