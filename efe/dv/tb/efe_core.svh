@@ -409,6 +409,10 @@ class efe_core;
     end
   endfunction
 
+  // The model runs a store when its micro-op is delivered. A redirect or
+  // flush back past a store into code can then replay steps whose bytes
+  // memory no longer holds, so a correct-path step in a window rewritten
+  // since the last invalidate is matched by PC alone.
   function void deliver(delivered_uop_t slot);
     efe_entry   entry = new();
     efe_fetched fetched;
@@ -457,7 +461,9 @@ class efe_core;
       end else if (!record.interrupt && !record.trap && fetched.exception == EXCEPTION_NONE &&
                    (fetched.length != record.length ||
                     (fetched.length == 2 ? fetched.bits[15:0] != record.bits[15:0]
-                                         : fetched.bits != record.bits))) begin
+                                         : fetched.bits != record.bits)) &&
+                   !memory.stale(slot.pc, fetch_privilege) &&
+                   !memory.stale(slot.pc + 64'd2, fetch_privilege)) begin
         efe_fail($sformatf("correct path: bits 0x%08h at 0x%016h, the model ran 0x%08h",
                            fetched.bits, slot.pc, record.bits));
       end
