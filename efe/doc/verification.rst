@@ -158,7 +158,9 @@ micro-op is delivered, so memory can hold new bytes before the front end is
 flushed. A window that was answered with other bytes since the last
 invalidate, or whose bytes changed since its answer, may still be delivered
 with old bytes until the flush. A field mismatch in such a window is counted
-as a cover point instead of a failure.
+as a cover point instead of a failure. A redirect or flush back past a store
+into code replays model steps whose bytes memory no longer holds, so a
+correct-path micro-op in such a window is matched to its step by PC alone.
 
 A failure whose message matches a pattern of ``dv/tests/known_failures.list``
 belongs to an open case of the README's known issues. A line whose every
