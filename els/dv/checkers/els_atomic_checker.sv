@@ -85,23 +85,23 @@ module els_atomic_checker
   // Non-speculative port
   // ==========================================================================
   a_one_outstanding :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     outstanding_q |-> !atomic_nonspec_request_q.valid);
 
   a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     memory_nonspec_response.valid |-> outstanding_q);
 
   // Only a kill may withdraw a request, and only the first of an operation
   a_request_held :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_nonspec_request_q.valid && !memory_nonspec_ready && !core_kill.valid &&
     !core_kill.flush |=> atomic_nonspec_request_q.valid && $stable(
     atomic_nonspec_request_q
   ));
 
   a_unlocking_write_kept :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_nonspec_request_q.valid && !memory_nonspec_ready &&
     atomic_nonspec_request_q.kind == NONSPEC_UNLOCKING_WRITE
     |=> atomic_nonspec_request_q.valid && $stable(
@@ -109,12 +109,12 @@ module els_atomic_checker
   ));
 
   a_unlock_two_after_read :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     locked_data_q |=> atomic_nonspec_request_q.valid &&
     atomic_nonspec_request_q.kind == NONSPEC_UNLOCKING_WRITE);
 
   a_request_known :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_nonspec_request_q.valid |-> !$isunknown(
     {atomic_nonspec_request_q.kind, atomic_nonspec_request_q.address, atomic_nonspec_request_q.size}
   ));
@@ -125,19 +125,19 @@ module els_atomic_checker
   logic fault_seen_q;
 
   a_head_performing_is_irrevocable :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_irrevocable_q.valid |-> atomic_head_performing_q);
 
   a_head_performing_without_shield_only_after_fault :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_head_performing_q && !atomic_irrevocable_q.valid |-> fault_seen_q);
 
   a_irrevocable_store_in_operation :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_irrevocable_q.store_valid |-> atomic_irrevocable_q.valid);
 
   a_irrevocable_after_accept :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) $rose(
     atomic_irrevocable_q.valid
   ) |-> $past(
     accepted
@@ -156,35 +156,35 @@ module els_atomic_checker
   end
 
   a_irrevocable_survives_flush :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_irrevocable_q.valid && core_commit.loads == '0 && !fault_seen_q
     |=> atomic_irrevocable_q.valid);
 
   a_head_performing_until_retire_or_squash :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_head_performing_q && core_commit.loads == '0 && !core_kill.flush && !core_kill.valid
     |=> atomic_head_performing_q);
 
   a_release_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_store_queue_release_q |=> !atomic_store_queue_release_q);
 
   // ==========================================================================
   // Result
   // ==========================================================================
   a_result_held :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_load_queue_result_q.valid && !load_queue_atomic_taken_l1 && !core_kill.valid &&
     !core_kill.flush |=> atomic_load_queue_result_q.valid && $stable(
     atomic_load_queue_result_q
   ));
 
   a_taken_needs_result :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     load_queue_atomic_taken_l1 |-> atomic_load_queue_result_q.valid);
 
   a_result_for_head :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_load_queue_result_q.valid && load_queue_atomic_head_q.valid
     |-> atomic_load_queue_result_q.index == load_queue_atomic_head_q.index);
 
@@ -192,11 +192,11 @@ module els_atomic_checker
   // Reservation hold
   // ==========================================================================
   a_hold_bounded :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_reservation_hold_q.valid |-> hold_cycles_q < RESERVATION_HOLD_CYCLES);
 
   a_hold_after_lr :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) $rose(
     atomic_reservation_hold_q.valid
   ) |-> $past(
     accepted && atomic_nonspec_request_q.kind == NONSPEC_LR_READ
@@ -206,20 +206,20 @@ module els_atomic_checker
   // Cover points
   // ==========================================================================
   c_amo :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     accepted && atomic_nonspec_request_q.kind == NONSPEC_UNLOCKING_WRITE);
 
   c_sc_success :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     memory_nonspec_response.valid && outstanding_kind_q == NONSPEC_CONDITIONAL_WRITE &&
     memory_nonspec_response.success);
 
   c_flush_while_irrevocable :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     atomic_irrevocable_q.valid && core_kill.flush);
 
   c_hold_expires :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q) $fell(
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) $fell(
     atomic_reservation_hold_q.valid
   ) && hold_cycles_q == RESERVATION_HOLD_CYCLES);
 

@@ -54,41 +54,41 @@ module els_csr_checker
   // Port
   // ==========================================================================
   a_request_known :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) !$isunknown(
     csr_els_request_i.valid
   ) && (!csr_els_request_i.valid || !$isunknown(
     {csr_els_request_i.write, csr_els_request_i.address}
   )));
 
   a_ready_high :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) csr_ready_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) csr_ready_q);
 
   a_read_answered :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) read_accept |=> csr_response_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) read_accept |=> csr_response_q.valid);
 
   a_response_only_for_read :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) !read_accept |=> !csr_response_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) !read_accept |=> !csr_response_q.valid);
 
   a_response_known :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) csr_response_q.valid |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) csr_response_q.valid |-> !$isunknown(
     csr_response_q.data
   ));
 
   a_unmapped_reads_zero :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     read_accept && !mapped |=> csr_response_q.data == '0);
 
   // ==========================================================================
   // Registers
   // ==========================================================================
   a_config_held :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     !(write_accept && csr_els_request_i.address == CONTROL) |=> $stable(
     csr_config_q
   ));
 
   a_control_written :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     write_accept && csr_els_request_i.address == CONTROL
     |=> csr_config_q.speculation_enable == $past(
     csr_els_request_i.write_data[0]
@@ -100,7 +100,7 @@ module els_csr_checker
 
   // A write loads the counter over the events of its cycle
   a_counter_write_read :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     write_accept && counter_address ##1 read_accept &&
     csr_els_request_i.address == $past(
     csr_els_request_i.address
@@ -112,10 +112,10 @@ module els_csr_checker
   // Cover points
   // ==========================================================================
   c_counter_read :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q) read_accept && counter_address);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q) read_accept && counter_address);
 
   c_control_write :
-  cover property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !out_of_reset_q)
     write_accept && csr_els_request_i.address == CONTROL);
 
 endmodule : els_csr_checker
