@@ -45,6 +45,7 @@ module efe_ftq
   // Fetch
   output block_handout_t ftq_fetch_block_o,
   input  logic           fetch_ftq_ready_i,
+  output block_end_t     ftq_fetch_end_o,
   input  logic           fetch_ftq_straddle_valid_i,
   input  ftq_pointer_t   fetch_ftq_straddle_pointer_i,
   output prefetch_t      ftq_fetch_prefetch_o,
@@ -166,10 +167,6 @@ module efe_ftq
     new_tail          = ftq_next(queue_ftq_redirect_i.pointer);
     kill.source       = KILL_FRONTEND;
     kill.keep_pointer = queue_ftq_redirect_i.pointer;
-    if (queue_ftq_redirect_i.refetch) begin
-      kill.keep_none = 1'b1;
-      new_tail       = queue_ftq_redirect_i.pointer;
-    end
     if (flush_valid) begin
       kill.source = KILL_FLUSH;
       if (commit_any_d) begin
@@ -226,8 +223,8 @@ module efe_ftq
     end else begin
       ftq_predict_restart_o.pc           = vpc_full(queue_ftq_redirect_i.pc);
       ftq_predict_restart_o.restore      = 1'b1;
-      ftq_predict_restart_o.slot         = queue_ftq_redirect_i.refetch ? '0 : restart_block.slot;
-      ftq_predict_restart_o.named        = ~queue_ftq_redirect_i.refetch;
+      ftq_predict_restart_o.slot         = restart_block.slot;
+      ftq_predict_restart_o.named        = 1'b1;
       ftq_predict_restart_o.named_offset = queue_ftq_redirect_i.offset;
       ftq_predict_restart_o.named_pc     = vpc_full(frontend_named);
       ftq_predict_restart_o.kind         = queue_ftq_redirect_i.kind;
@@ -494,6 +491,45 @@ module efe_ftq
   end
 
   assign ftq_cache_handout_ready_o = fetch_ftq_ready_i;
+
+  // End of a block that fetch took before P2 wrote it, sent from a flop in
+  // the cycle after the write
+  logic         end_pending_q;
+  ftq_pointer_t end_pending_pointer_q;
+  block_end_t   end_q;
+  logic         end_write;
+
+  assign end_write = write_block & end_pending_q & (end_pending_pointer_q == tail_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_pending_q         <= 1'b0;
+      end_pending_pointer_q <= '0;
+      end_q                 <= '0;
+    end else begin
+      if (restart_valid) begin
+        end_pending_q <= 1'b0;
+      end else if (ftq_fetch_block_o.valid && ftq_fetch_block_o.end_pending && fetch_ftq_ready_i) begin
+        end_pending_q         <= 1'b1;
+        end_pending_pointer_q <= ftq_fetch_block_o.pointer;
+      end else if (end_write) begin
+        end_pending_q <= 1'b0;
+      end
+      end_q.valid <= end_write;
+      if (end_write) begin
+        end_q.pointer <= tail_q;
+        end_q.ends_taken <= predict_ftq_block_i.taken;
+        end_q.end_offset <= predict_ftq_block_i.taken
+                          ? predict_ftq_block_i.slot[predict_ftq_block_i.taken_slot].offset
+                          : OFFSET_W'(WINDOW_HALVES - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    ftq_fetch_end_o       = end_q;
+    ftq_fetch_end_o.valid = end_q.valid & ~restart_valid;
+  end
 
   // ==========================================================================
   // Prefetch candidates

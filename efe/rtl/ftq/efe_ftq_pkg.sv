@@ -101,11 +101,9 @@ package efe_ftq_pkg;
   // --------------------------------------------------------------------------
   // Branch check results
   // --------------------------------------------------------------------------
-  // Front-end redirect after the instruction at offset in block pointer, or
-  // with refetch set a restart of that block at its own start
+  // Front-end redirect after the instruction at offset in block pointer
   typedef struct packed {
     logic         valid;
-    logic         refetch;
     ftq_pointer_t pointer;
     offset_t      offset;
     vpc_t         pc;

@@ -82,6 +82,7 @@ module efe_top
   cache_events_t      cache_events;
 
   block_handout_t     ftq_fetch_block;
+  block_end_t         ftq_fetch_end;
   logic               fetch_ftq_ready;
   logic               fetch_ftq_straddle_valid;
   ftq_pointer_t       fetch_ftq_straddle_pointer;
@@ -167,6 +168,7 @@ module efe_top
     .ftq_cache_fill_start_o      (ftq_cache_fill_start),
     .ftq_fetch_block_o           (ftq_fetch_block),
     .fetch_ftq_ready_i           (fetch_ftq_ready),
+    .ftq_fetch_end_o             (ftq_fetch_end),
     .fetch_ftq_straddle_valid_i  (fetch_ftq_straddle_valid),
     .fetch_ftq_straddle_pointer_i(fetch_ftq_straddle_pointer),
     .ftq_fetch_prefetch_o        (ftq_fetch_prefetch),
@@ -184,6 +186,7 @@ module efe_top
     .rst_ni                       (rst_sync_n),
     .ftq_fetch_block_i            (ftq_fetch_block),
     .fetch_ftq_ready_o            (fetch_ftq_ready),
+    .ftq_fetch_end_i              (ftq_fetch_end),
     .fetch_ftq_straddle_valid_o   (fetch_ftq_straddle_valid),
     .fetch_ftq_straddle_pointer_o (fetch_ftq_straddle_pointer),
     .ftq_kill_i                   (ftq_kill),

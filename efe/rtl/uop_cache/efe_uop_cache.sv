@@ -204,9 +204,8 @@ module efe_uop_cache
   assign handout_valid = l1_lookup & ~hit;
 
   // A restart PC that misses goes to fetch in its L1 cycle, before P2 has
-  // written its block, as a block that runs to the window end. The check
-  // cuts it at the predicted end, and the block is taken from the FTQ when
-  // P2 writes it.
+  // written its block, with its end to follow. The block is taken from the
+  // FTQ when P2 writes it.
   logic         pending_take_q;
   ftq_pointer_t pending_pointer_q;
   logic         pending_take;
@@ -215,12 +214,13 @@ module efe_uop_cache
                       & (ftq_cache_block_i.pointer == pending_pointer_q);
 
   always_comb begin
-    cache_ftq_handout_o            = '0;
-    cache_ftq_handout_o.valid      = handout_valid;
-    cache_ftq_handout_o.pointer    = l1_pointer_q;
-    cache_ftq_handout_o.start      = l1_address_q;
-    cache_ftq_handout_o.end_offset = known ? end_offset : OFFSET_W'(WINDOW_HALVES - 1);
-    cache_ftq_handout_o.ends_taken = known & ends_taken;
+    cache_ftq_handout_o             = '0;
+    cache_ftq_handout_o.valid       = handout_valid;
+    cache_ftq_handout_o.pointer     = l1_pointer_q;
+    cache_ftq_handout_o.start       = l1_address_q;
+    cache_ftq_handout_o.end_offset  = known ? end_offset : OFFSET_W'(WINDOW_HALVES - 1);
+    cache_ftq_handout_o.ends_taken  = known & ends_taken;
+    cache_ftq_handout_o.end_pending = ~known;
   end
 
   // ==========================================================================

@@ -136,9 +136,7 @@ module efe_uop_queue
                          & (cache_queue_chunk_i.uop[slot].offset <= end_offset);
       end
     end else begin
-      // The first block after a restart can reach fetch before its
-      // prediction, as a block that runs to the window end, so the build
-      // path is cut at the predicted end here as well
+      // Micro-ops past the predicted end are dropped on this path too
       uop         = decode_queue_chunk_i.uop;
       chunk_last  = decode_queue_chunk_i.last;
       chunk_fault = decode_queue_chunk_i.fault != FAULT_NONE;
@@ -154,17 +152,6 @@ module efe_uop_queue
       end
     end
   end
-
-  // A block that follows a block ending taken starts exactly at its
-  // predicted start. The fetch unit moves such a start only when it took
-  // the predecessor before its prediction, and the block is then fetched
-  // again from its predicted start.
-  logic first_q;
-  logic previous_taken_q;
-  logic refetch;
-
-  assign refetch = take_build & first_q & previous_taken_q & decode_queue_chunk_i.slot_valid[0]
-                 & (decode_queue_chunk_i.uop[0].offset != entry.start.address[WINDOW_SHIFT-1:1]);
 
   // Control-transfer kind as the check sees it. A fetch-fault micro-op holds
   // zeros, which read as a conditional branch, so it counts as no transfer.
@@ -241,7 +228,7 @@ module efe_uop_queue
       end
     end
     for (int slot = 0; slot < WIDTH; slot++) begin
-      keep[slot] = slot_valid[slot] & ~refetch & (~cut_any | (SLOT_W'(slot) <= cut_slot));
+      keep[slot] = slot_valid[slot] & (~cut_any | (SLOT_W'(slot) <= cut_slot));
     end
     in_count  = '0;
     last_slot = '0;
@@ -270,19 +257,14 @@ module efe_uop_queue
 
   always_comb begin
     redirect            = '0;
-    redirect.valid      = take & (cut_any | target_wrong | refetch);
-    redirect.refetch    = refetch;
+    redirect.valid      = take & (cut_any | target_wrong);
     redirect.pointer    = expected_q;
     redirect.offset     = cut_any ? cut_uop.offset : last_uop.offset;
     redirect.kind       = cut_any ? kind[cut_slot] : kind[last_slot];
     redirect.compressed = cut_any ? cut_uop.compressed : last_uop.compressed;
     redirect.taken      = 1'b1;
     redirect.pc         = target[last_slot];
-    if (refetch) begin
-      redirect.pc    = entry.start;
-      redirect.kind  = KIND_NONE;
-      redirect.taken = 1'b0;
-    end else if (cut_any) begin
+    if (cut_any) begin
       case (kind[cut_slot])
         KIND_JUMP, KIND_CALL: redirect.pc = target[cut_slot];
         KIND_RETURN:          redirect.pc = return_target;
@@ -305,7 +287,7 @@ module efe_uop_queue
     found         = '0;
     slot_mismatch = 1'b0;
     learn         = '0;
-    learn.valid   = take & ~refetch;
+    learn.valid   = take;
     learn.pointer = expected_q;
     for (int slot = 0; slot < WIDTH; slot++) begin
       if (keep[slot] && (kind[slot] != KIND_NONE) && (found < ACTUAL_COUNT_W'(BRANCH_SLOTS))) begin
@@ -528,15 +510,13 @@ module efe_uop_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q           <= '0;
-      count_q          <= '0;
-      out_q            <= '0;
-      expected_q       <= '0;
-      cut_pending_q    <= 1'b0;
-      redirect_q       <= '0;
-      learn_q          <= '0;
-      first_q          <= 1'b1;
-      previous_taken_q <= 1'b1;
+      head_q        <= '0;
+      count_q       <= '0;
+      out_q         <= '0;
+      expected_q    <= '0;
+      cut_pending_q <= 1'b0;
+      redirect_q    <= '0;
+      learn_q       <= '0;
     end else begin
       if (kill_all) begin
         count_q <= '0;
@@ -559,15 +539,9 @@ module efe_uop_queue
       end
 
       if (kill) begin
-        expected_q       <= ftq_restart_pointer_i;
-        first_q          <= 1'b1;
-        previous_taken_q <= 1'b1;
-      end else if (take && !refetch && (chunk_last || cut_any)) begin
-        expected_q       <= ftq_next(expected_q);
-        first_q          <= 1'b1;
-        previous_taken_q <= entry.taken;
-      end else if (take && !refetch) begin
-        first_q <= 1'b0;
+        expected_q <= ftq_restart_pointer_i;
+      end else if (take && (chunk_last || cut_any)) begin
+        expected_q <= ftq_next(expected_q);
       end
 
       if (kill) begin
