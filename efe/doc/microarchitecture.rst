@@ -139,12 +139,10 @@ measure line of ``make test`` (large build, seed 141) gave 4 cycles on a hit,
 7 on a miss and 8 on a miss with a straddling first instruction, which are
 the targets.
 
-The missed block reaches fetch in cycle 1, before P2 has predicted it, as a
-block that ends not taken at the window end. The check cuts it at its
-predicted end when it is written (section 8.1). When that block really ends
-taken and the fetch unit, thinking it sequential, moves its successor's
-start past a straddling instruction, the check refetches the successor
-(section 8.2).
+The missed block reaches fetch in cycle 1, before P2 has predicted it, with
+``end_pending`` set. When P2 writes the block in cycle 2, the FTQ sends its
+last admitted offset and taken flag to fetch from a flop in cycle 3
+(``ftq_fetch_end``), in time for F2.
 
 4. Fetch target queue
 =====================
@@ -383,6 +381,7 @@ Net                                 Type                    Meaning
 ``cache_ftq_start``                 ``start_record_t``      start moved onto the predecessor's actual end
 ``cache_ftq_handout``               ``block_handout_t``     missed block for fetch; the FTQ adds mode and epoch
 ``ftq_fetch_block``                 ``block_handout_t``     handout to ``efe_fetch``
+``ftq_fetch_end``                   ``block_end_t``         end of a block handed over with ``end_pending``
 ``fetch_ftq_straddle_*``            valid, pointer          fetch moved a block's start two bytes on
 ``ftq_fetch_prefetch``              ``prefetch_t``          prefetch candidate
 ``decode_chunk``                    ``uop_chunk_t``         F4 output to the check and the fill buffer
@@ -445,12 +444,7 @@ the cut block. Between the write and that restart the queue writes nothing.
 A cut never falls on a fetch-fault micro-op, which stays the last one
 delivered.
 
-The first build chunk of a block whose predecessor ended taken must start
-at the block's predicted start. If it starts elsewhere, the fetch unit
-moved the start behind a block that it took before its prediction. The
-queue then writes nothing of it and raises a front-end redirect with
-refetch set, and the FTQ restarts prediction at that block's start with its
-saved state (``named`` = 0), killing the block and everything younger.
+
 
 8.3 Branch record
 -----------------
