@@ -15,7 +15,7 @@ BLOCKS := ebr els efe
 CHECKS         := lint elab mutants test coverage formal
 CHECKS_ebr     := lint elab mutants test coverage formal
 CHECKS_els     := lint elab mutants test coverage formal
-CHECKS_efe     :=
+CHECKS_efe     := lint elab test
 
 # The simulation checks of the blocks run side by side, each block's in
 # order, so that one block's serial tail overlaps another's parallel work.
@@ -66,7 +66,7 @@ $(CHECKS):
 OUTSIDE_CI     := synth pnr gate model regress formal-deep
 OUTSIDE_CI_ebr := synth pnr gate regress formal-deep
 OUTSIDE_CI_els := synth pnr gate model regress formal-deep
-OUTSIDE_CI_efe :=
+OUTSIDE_CI_efe := synth regress
 
 .PHONY: $(OUTSIDE_CI)
 
