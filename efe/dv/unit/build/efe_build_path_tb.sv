@@ -91,7 +91,13 @@ module efe_build_path_tb;
     if (address >= MEMORY_BASE && address < MEMORY_BASE + MEMORY_BYTES) begin
       return memory[address-MEMORY_BASE];
     end
-    return 8'h00;
+    // Outside the image every half-word starts a 32-bit instruction
+    return 8'hff;
+  endfunction
+
+  // A window outside the sign-extended range is faulted by the memory side
+  function automatic bit outside_range(longint address);
+    return vpc_from_full(pc_t'(address)).noncanonical;
   endfunction
 
   function automatic logic [15:0] read_half(longint address);
@@ -140,6 +146,8 @@ module efe_build_path_tb;
   int unsigned moved_starts;
   int unsigned faults_checked;
   int unsigned empty_blocks;
+  int          range_percent;
+  int unsigned range_faults;
   int unsigned ideal_cycles;
 
   // Predecessor as the model sees it
@@ -165,8 +173,8 @@ module efe_build_path_tb;
     int     count;
     bit     straddled;
     expected_t item;
-    window  = window_base(longint'(block.start.address));
-    address = longint'(block.start.address);
+    window  = window_base(longint'(vpc_full(block.start)));
+    address = longint'(vpc_full(block.start));
     if (previous_valid && previous_carry && (address == previous_window_end) &&
         (block.pointer == ftq_next(previous_pointer))) begin
       address += 2;
@@ -193,12 +201,13 @@ module efe_build_path_tb;
       item.length  = length;
       item.bits    = (length == 4) ? {read_half(address + 2), read_half(address)} :
                                      {16'h0000, read_half(address)};
-      if (faulting_window.exists(window)) begin
+      if (faulting_window.exists(window) || outside_range(window)) begin
         item.fault       = FAULT_PAGE;
         item.fault_value = address;
       end else if (address + length > window + WINDOW_BYTES) begin
         straddled = 1'b1;
-        if (faulting_window.exists(window + WINDOW_BYTES)) begin
+        if (faulting_window.exists(window + WINDOW_BYTES) ||
+            outside_range(window + WINDOW_BYTES)) begin
           item.fault       = FAULT_PAGE;
           item.fault_value = window + WINDOW_BYTES;
         end
@@ -298,6 +307,7 @@ module efe_build_path_tb;
         end
         if (item.fault != FAULT_NONE) begin
           faults_checked++;
+          if (outside_range(item.fault_value)) range_faults++;
           if (chunk.fault != item.fault) fail($sformatf("fault missing at pc %h", item.pc));
           if (chunk.fault_value != pc_t'(item.fault_value)) begin
             fail($sformatf("fault value %h, expected %h", chunk.fault_value, item.fault_value));
@@ -399,6 +409,17 @@ module efe_build_path_tb;
 
   scheduled_end_t scheduled_ends[$];
 
+  // Now and then a restart goes to the last half-word below the top of the
+  // range, whose 32-bit instruction reaches a faulting window, or to a PC
+  // outside the range.
+  function automatic longint restart_target();
+    int unsigned choice;
+    choice = $urandom_range(0, 99);
+    if (choice < range_percent) return (longint'(1) << (VA_BITS - 1)) - 2;
+    if (choice < 2 * range_percent) return 64'h1234_0000_0000_1000;
+    return random_target();
+  endfunction
+
   function automatic longint random_target();
     return MEMORY_BASE + 64 + 2 * longint'($urandom_range(0, (MEMORY_BYTES - 256) / 2));
   endfunction
@@ -411,7 +432,7 @@ module efe_build_path_tb;
     presented                      = '0;
     presented.valid                = 1'b1;
     presented.pointer              = ftq_pointer;
-    presented.start.address        = va_t'(start);
+    presented.start                = vpc_from_full(pc_t'(start));
     presented.privilege            = PRIVILEGE_MACHINE;
     presented.epoch                = '0;
     // Near the end of the image the block is forced to jump back
@@ -445,7 +466,7 @@ module efe_build_path_tb;
     end
     ftq_pointer    = ftq_next(ftq_pointer);
     ftq_next_start = presented_real.ends_taken ? random_target() :
-                                                 window_base(longint'(presented.start.address)) +
+                                                 window_base(longint'(vpc_full(presented.start))) +
                                                  WINDOW_BYTES;
     presented.valid = 1'b0;
   endtask
@@ -542,7 +563,7 @@ module efe_build_path_tb;
     if (ftq_kill.valid) begin
       kill_cycle = cycle;
       scheduled_ends.delete();
-      restart(random_target());
+      restart(restart_target());
     end
   endtask
 
@@ -601,6 +622,7 @@ module efe_build_path_tb;
     ftq_pointer = '0;
     ftq_active  = 1'b0;
     presented   = '0;
+    range_percent = 0;
     ftq_fetch_end = '0;
     pending_percent = 0;
     end_delay   = -1;
@@ -650,13 +672,14 @@ module efe_build_path_tb;
     kill_permille   = 4;
     pending_percent = 20;
     end_delay       = -1;
+    range_percent   = 5;
     void'($value$plusargs("pending=%d", pending_percent));
     for (int count = 0; count < RANDOM_CYCLES; count++) step(1'b0, 1'b0);
 
     $display("build path: %0d cycles, %0d requests, %0d cancels, %0d blocks, %0d chunks, %0d micro-ops",
              cycle, requests, cancels, blocks_checked, chunks_checked, uops_checked);
-    $display("            %0d straddles, %0d moved starts, %0d faults, %0d empty blocks, %0d errors",
-             straddles_seen, moved_starts, faults_checked, empty_blocks, errors);
+    $display("            %0d straddles, %0d moved starts, %0d faults (%0d outside the range), %0d empty blocks, %0d errors",
+             straddles_seen, moved_starts, faults_checked, range_faults, empty_blocks, errors);
     if (errors != 0) $error("build path test failed");
     $finish;
   end
