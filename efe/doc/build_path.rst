@@ -320,9 +320,11 @@ window per cycle and W micro-ops decoded per cycle, all at target.
 
 The fetch test models the FTQ and the memory side from this document and
 checks every micro-op against the reference decoder, its block, offset,
-``last``, end address and fault, and every straddle report. It does not
-cover non-canonical PCs, privilege modes other than machine mode, or the
-stream path.
+``last``, end address and fault, and every straddle report. Some restarts
+go to the last half-word below the top of the range, whose 32-bit
+instruction reads a window outside it, or to a PC outside the range, and the
+fault values are checked. It does not cover privilege modes other than
+machine mode, or the stream path.
 
 12. Timing
 ==========
@@ -359,8 +361,8 @@ RTL. The block's timing figures come from ``make synth``.
   the memory side takes it.
 * The fault value is exact for every PC except a redirect or flush target
   that is itself non-canonical, whose upper bits the block does not keep.
-* The bring-up tests do not cover non-canonical PCs, privilege modes other
-  than machine mode, or the stream path.
+* The bring-up tests do not cover privilege modes other than machine mode,
+  or the stream path.
 * The top level does not drive ``ftq_fetch_end_i`` yet: the FTQ hands a
   restart block over as one that reaches the window end and cuts it at the
   check, so the input stays at its default.
