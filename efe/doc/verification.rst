@@ -81,7 +81,7 @@ of another epoch, either before or after the answer of its own cycle.
 =========
 
 Every test runs the checks in the table. A check that fails calls the test
-failed, and the test ends 20 cycles later.
+failed, the test runs on, and it ends 20 cycles after its 200th failure.
 
 ============================== ===================================================================
 Check                          Rule

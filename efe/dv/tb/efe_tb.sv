@@ -194,11 +194,7 @@ module efe_tb;
     if (!$value$plusargs("program=%s", program_name)) program_name = "";
     if (!$value$plusargs("program_dir=%s", program_dir)) program_dir = "build/ref/programs";
     keep_going = $test$plusargs("keep_going");
-`ifdef EFE_BUILD_NAME
-    efe_build = `EFE_BUILD_NAME;
-`else
     efe_build = (WIDTH == 8) ? "large" : (WIDTH == 4) ? "small" : "formal";
-`endif
 
     knobs         = new();
     random        = new(seed);
