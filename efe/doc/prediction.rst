@@ -212,6 +212,7 @@ Port                        Dir   Type                      Meaning
 =========================== ===== ========================= ==========================================
 ``tagged_enable_i``         in    logic                     tagged tables enabled
 ``advance_i``               in    logic                     P0 moves to P1 and P1 to P2 at the edge
+``hold_i``                  in    logic                     the block in P2 stays there at the edge
 ``lookup_pc_p0_i``          in    ``vpc_t``                 start PC of the block in P0
 ``lookup_history_p0_i``     in    ``direction_history_t``   folds of the block in P0
 ``direction_slot_p2_o``     out   ``direction_slot_t`` x 2  direction and low confidence per slot
@@ -221,12 +222,17 @@ Port                        Dir   Type                      Meaning
 
 A lookup presented in a cycle with ``advance_i`` high enters P1, and its
 result appears on the P2 outputs after the next edge that ends a cycle with
-``advance_i`` high. Let that cycle be ``c``. The result uses the rows read
-in cycle ``c``-1, which hold every write made up to the end of cycle
-``c``-2, the useful bits as they stand in cycle ``c``, and
-``tagged_enable_i`` in cycle ``c``. A write in cycle ``c``-1 to a row read in
-that cycle gives the written row in place of the read one. The outputs hold while ``advance_i`` is low.
-An update presented in a cycle is written at its end.
+``advance_i`` high, for as long as the block stays in P2. Let that cycle be
+``c``. The tagged rows are read in cycle ``c``-1 and the useful bits and
+``tagged_enable_i`` are taken in cycle ``c``. The bimodal row is read in the
+cycle before each cycle in which the result is shown: in cycle ``c`` with the
+P1 index, and in every cycle with ``hold_i`` high with the P2 index. The
+bimodal row, and so the direction of a bimodal provider, can therefore
+change while a block waits in P2. A row read in a cycle holds every write
+made up to the end of the cycle before, and a write in the read cycle to
+the row read gives the written row in place of the read one. An update
+presented in a cycle is written at its end. ``hold_i`` must be high in every
+cycle in which a block in P2 does not move on and no restart drops it.
 
 The table lists the fields of ``direction_update_t``. An update with
 ``clear`` set writes bimodal row ``clear_row`` with counters of 1 and tagged

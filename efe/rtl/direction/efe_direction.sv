@@ -14,6 +14,7 @@ module efe_direction
 
   // Lookup of the block in P0, result in P2
   input  logic                                  advance_i,
+  input  logic                                  hold_i,
   input  vpc_t                                  lookup_pc_p0_i,
   input  direction_history_t                    lookup_history_p0_i,
   output direction_slot_t    [BRANCH_SLOTS-1:0] direction_slot_p2_o,
@@ -97,8 +98,7 @@ module efe_direction
     end
   end
 
-  assign bimodal_read_index = advance_i ? bimodal_index_p0 : bimodal_index_p1_q;
-  assign tagged_read_index  = advance_i ? tagged_index_p0 : tagged_index_p1_q;
+  assign tagged_read_index = advance_i ? tagged_index_p0 : tagged_index_p1_q;
 
   // ==========================================================================
   // Training writes
@@ -337,19 +337,14 @@ module efe_direction
   // ==========================================================================
   // P1 tag compare, provider and alternate
   // ==========================================================================
-  logic            [ BRANCH_SLOTS-1:0][BIMODAL_COUNTER_W-1:0] bimodal_counter_p1;
-  logic            [TAGGED_TABLES-1:0]                        tagged_hit_p1;
-  logic            [TAGGED_TABLES-1:0]                        not_useful_p1;
-  logic            [   TABLE_ID_W-1:0]                        provider_p1;
-  logic            [ BRANCH_SLOTS-1:0][ TAGGED_COUNTER_W-1:0] provider_counter_p1;
-  logic            [ BRANCH_SLOTS-1:0]                        alternate_taken_p1;
-  direction_slot_t [ BRANCH_SLOTS-1:0]                        direction_slot_p1;
-
-  assign bimodal_counter_p1 = bimodal_collision ? bimodal_write_row_q : bimodal_read_row;
+  logic [TAGGED_TABLES-1:0]                       tagged_hit_p1;
+  logic [TAGGED_TABLES-1:0]                       not_useful_p1;
+  logic [   TABLE_ID_W-1:0]                       provider_p1;
+  logic [ BRANCH_SLOTS-1:0][TAGGED_COUNTER_W-1:0] provider_counter_p1;
+  logic                                           alternate_tagged_p1;
+  logic [ BRANCH_SLOTS-1:0]                       alternate_taken_p1;
 
   always_comb begin
-    logic alternate_found;
-
     for (int table_index = 0; table_index < TAGGED_TABLES; table_index++) begin
       tagged_hit_p1[table_index] = tagged_enable_i && tagged_row_p1[table_index].valid
         && (tagged_row_p1[table_index].tag == tagged_tag_p1_q[table_index]);
@@ -366,28 +361,15 @@ module efe_direction
       end
     end
 
-    for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
-      alternate_taken_p1[slot] = bimodal_counter_p1[slot][1];
-    end
-    alternate_found = 1'b0;
+    alternate_tagged_p1 = 1'b0;
+    alternate_taken_p1  = '0;
     for (int table_index = TAGGED_TABLES - 1; table_index >= 0; table_index--) begin
       if (tagged_hit_p1[table_index] && (TABLE_ID_W'(table_index + 1) < provider_p1)
-          && !alternate_found) begin
-        alternate_found = 1'b1;
+          && !alternate_tagged_p1) begin
+        alternate_tagged_p1 = 1'b1;
         for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
           alternate_taken_p1[slot] = tagged_row_p1[table_index].counter[slot][2];
         end
-      end
-    end
-
-    // Direction and confidence of each slot
-    for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
-      if (provider_p1 == '0) begin
-        direction_slot_p1[slot].taken          = bimodal_counter_p1[slot][1];
-        direction_slot_p1[slot].low_confidence = bimodal_weak(bimodal_counter_p1[slot]);
-      end else begin
-        direction_slot_p1[slot].taken          = provider_counter_p1[slot][2];
-        direction_slot_p1[slot].low_confidence = tagged_weak(provider_counter_p1[slot]);
       end
     end
   end
@@ -395,17 +377,62 @@ module efe_direction
   // ==========================================================================
   // P2 registers
   // ==========================================================================
+  logic [BIMODAL_INDEX_W-1:0]                       bimodal_index_p2_q;
+  logic [  TAGGED_TABLES-1:0][  TAGGED_INDEX_W-1:0] tagged_index_p2_q;
+  logic [  TAGGED_TABLES-1:0][    TAGGED_TAG_W-1:0] tagged_tag_p2_q;
+  logic [     TABLE_ID_W-1:0]                       provider_p2_q;
+  logic [   BRANCH_SLOTS-1:0][TAGGED_COUNTER_W-1:0] provider_counter_p2_q;
+  logic                                             alternate_tagged_p2_q;
+  logic [   BRANCH_SLOTS-1:0]                       alternate_taken_p2_q;
+  logic [  TAGGED_TABLES-1:0]                       not_useful_p2_q;
+
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      direction_slot_p2_o                  <= direction_slot_p1;
-      direction_meta_p2_o.bimodal_index    <= bimodal_index_p1_q;
-      direction_meta_p2_o.bimodal_counter  <= bimodal_counter_p1;
-      direction_meta_p2_o.index            <= tagged_index_p1_q;
-      direction_meta_p2_o.tag              <= tagged_tag_p1_q;
-      direction_meta_p2_o.provider         <= provider_p1;
-      direction_meta_p2_o.provider_counter <= provider_counter_p1;
-      direction_meta_p2_o.alternate_taken  <= alternate_taken_p1;
-      direction_meta_p2_o.not_useful       <= not_useful_p1;
+      bimodal_index_p2_q    <= bimodal_index_p1_q;
+      tagged_index_p2_q     <= tagged_index_p1_q;
+      tagged_tag_p2_q       <= tagged_tag_p1_q;
+      provider_p2_q         <= provider_p1;
+      provider_counter_p2_q <= provider_counter_p1;
+      alternate_tagged_p2_q <= alternate_tagged_p1;
+      alternate_taken_p2_q  <= alternate_taken_p1;
+      not_useful_p2_q       <= not_useful_p1;
+    end
+  end
+
+  // The bimodal row is read with the P1 index, or again with the P2 index
+  // while P2 holds, and used in P2. This keeps the restart out of the
+  // address of its many macros.
+  assign bimodal_read_index = hold_i ? bimodal_index_p2_q : bimodal_index_p1_q;
+
+  // ==========================================================================
+  // P2 direction and confidence
+  // ==========================================================================
+  logic [BRANCH_SLOTS-1:0][BIMODAL_COUNTER_W-1:0] bimodal_counter_p2;
+
+  assign bimodal_counter_p2 = bimodal_collision ? bimodal_write_row_q : bimodal_read_row;
+
+  always_comb begin
+    for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
+      if (provider_p2_q == '0) begin
+        direction_slot_p2_o[slot].taken          = bimodal_counter_p2[slot][1];
+        direction_slot_p2_o[slot].low_confidence = bimodal_weak(bimodal_counter_p2[slot]);
+      end else begin
+        direction_slot_p2_o[slot].taken          = provider_counter_p2_q[slot][2];
+        direction_slot_p2_o[slot].low_confidence = tagged_weak(provider_counter_p2_q[slot]);
+      end
+    end
+
+    direction_meta_p2_o.bimodal_index    = bimodal_index_p2_q;
+    direction_meta_p2_o.bimodal_counter  = bimodal_counter_p2;
+    direction_meta_p2_o.index            = tagged_index_p2_q;
+    direction_meta_p2_o.tag              = tagged_tag_p2_q;
+    direction_meta_p2_o.provider         = provider_p2_q;
+    direction_meta_p2_o.provider_counter = provider_counter_p2_q;
+    direction_meta_p2_o.not_useful       = not_useful_p2_q;
+    for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
+      direction_meta_p2_o.alternate_taken[slot] = alternate_tagged_p2_q
+                                                ? alternate_taken_p2_q[slot]
+                                                : bimodal_counter_p2[slot][1];
     end
   end
 

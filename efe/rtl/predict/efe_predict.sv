@@ -383,6 +383,7 @@ module efe_predict
     .rst_ni             (rst_ni),
     .tagged_enable_i    (csr_config_i.tagged_tables),
     .advance_i          (advance),
+    .hold_i             (p2_valid_q && !ftq_predict_ready_i),
     .lookup_pc_p0_i     (p0_pc),
     .lookup_history_p0_i(p0_direction_history),
     .direction_slot_p2_o(direction_slot_p2),
