@@ -58,16 +58,21 @@ module efe_delivery_tb;
     return {offset[20], offset[10:1], offset[11], offset[19:12], 5'd0, 7'b1101111};
   endfunction
 
+  // +body=N sets the loop body in bytes, so that a small micro-op cache
+  // holds the whole loop
   task automatic build_program(int unsigned seed);
     int unsigned position;
     int unsigned state;
+    int unsigned limit;
     logic [31:0] jal;
     state    = seed;
     position = 0;
+    limit    = 200;
+    void'($value$plusargs("body=%d", limit));
     for (int index = 0; index < PROGRAM_BYTES; index++) begin
       image[index] = (index % 2 == 0) ? 8'h01 : 8'h00;
     end
-    while (position < 200) begin
+    while (position < limit) begin
       state = state * 1103515245 + 12345;
       if (state[16]) begin
         image[position]   = 8'h85;
