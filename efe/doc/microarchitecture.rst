@@ -533,9 +533,12 @@ with all checkers bound on a loop of mixed 16- and 32-bit instructions closed
 by a backward jump, with rename ready at random, in-order commits at random
 rates, a core redirect naming the youngest delivered micro-op every 700
 cycles and a flush with invalidate every 1,500 cycles. It checks every
-delivered PC against the loop's path. It passed on the small, large and
-formal builds (Verilator 5.052, ``--binary --timing --assert``); the formal
-build's cache is too small to hold the loop, so only its build path ran.
+delivered PC against the loop's path and measures the cycles from a flush
+with invalidate to the first micro-op. ``+body=N`` sets the loop size in
+bytes. It passed on the small build with loops of 6, 30 and 200 bytes, and
+on the formal build with 6 bytes, where most micro-ops came from the stream
+path (Verilator 5.052, ``--binary --timing --assert``, run by hand; no make
+target runs it).
 
 11. Timing
 ==========
