@@ -50,9 +50,9 @@ module efe_delivery_tb;
   // Program: straight-line mix of 16- and 32-bit instructions, closed by a
   // backward jump, so every pass after the first can stream
   // ==========================================================================
-  logic [7:0]  image       [PROGRAM_BYTES];
-  int unsigned body_bytes;
-  logic [63:0] jump_pc;
+  logic        [ 7:0] image      [PROGRAM_BYTES];
+  int unsigned        body_bytes;
+  logic        [63:0] jump_pc;
 
   function automatic logic [31:0] encode_jal(logic [20:0] offset);
     return {offset[20], offset[10:1], offset[11], offset[19:12], 5'd0, 7'b1101111};
@@ -61,10 +61,10 @@ module efe_delivery_tb;
   // +body=N sets the loop body in bytes, so that a small micro-op cache
   // holds the whole loop
   task automatic build_program(int unsigned seed);
-    int unsigned position;
-    int unsigned state;
-    int unsigned limit;
-    logic [31:0] jal;
+    int unsigned        position;
+    int unsigned        state;
+    int unsigned        limit;
+    logic        [31:0] jal;
     state    = seed;
     position = 0;
     limit    = 200;
@@ -134,17 +134,17 @@ module efe_delivery_tb;
     offset_t      offset;
   } delivered_t;
 
-  delivered_t  pending     [$];
-  logic [63:0] expected;
-  logic        expect_valid;
-  int unsigned delivered_count;
-  int unsigned errors;
-  int unsigned idle_cycles;
-  int unsigned cycle;
-  int unsigned redirects;
-  int unsigned flushes;
-  int unsigned flush_cycle;
-  logic        measuring;
+  delivered_t         pending         [$];
+  logic        [63:0] expected;
+  logic               expect_valid;
+  int unsigned        delivered_count;
+  int unsigned        errors;
+  int unsigned        idle_cycles;
+  int unsigned        cycle;
+  int unsigned        redirects;
+  int unsigned        flushes;
+  int unsigned        flush_cycle;
+  logic               measuring;
 
   initial begin
     clk = 1'b0;
@@ -179,7 +179,7 @@ module efe_delivery_tb;
     csr_request.address    = '0;
     csr_request.write_data = 64'h3f;
     @(negedge clk);
-    csr_request = '0;
+    csr_request     = '0;
 
     // First flush gives the start PC
     flush.valid     = 1'b1;
@@ -261,8 +261,8 @@ module efe_delivery_tb;
         flush.privilege  = PRIVILEGE_MACHINE;
         flush.invalidate = 1'b1;
         pending.delete();
-        commit   = '0;
-        redirect = '0;
+        commit      = '0;
+        redirect    = '0;
         expected    = BASE;
         flush_cycle = cycle;
         measuring   = 1'b1;
@@ -292,8 +292,8 @@ module efe_delivery_tb;
           if (group[slot].valid) begin
             if (group[slot].pc != expected) begin
               if (errors < 10) begin
-                $display("error: cycle %0d slot %0d pc %h expected %h", cycle, slot, group[slot].pc,
-                         expected);
+                $display("error: cycle %0d slot %0d pc %h expected %h", cycle, slot,
+                         group[slot].pc, expected);
               end
               errors++;
             end
