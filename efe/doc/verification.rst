@@ -223,9 +223,8 @@ mispredict per run for the loop exits of trip count 4 and 16 and for the
 returns at call depth 32, on both builds.
 
 The last make test ran 37 lines: 36 passed and small random 2041 failed as a
-known failure. The last make regress ran 126 lines: 124 passed, small random
-2041 failed as above, and large storm 1312 failed on a testbench fault that
-is fixed (a redirect back past a store into code) and passes since.
+known failure. The last make regress ran 126 lines: 125 passed and small
+random 2041 failed as a known failure.
 
 5. Cover points
 ===============
