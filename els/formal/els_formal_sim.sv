@@ -58,6 +58,21 @@ module els_formal_sim;
   logic                                                drain_ready;
   logic                                                nonspec_ready;
 
+  // Choices of the wider environment, used only where its defines are set
+  logic          [      WIDTH-1:0][                1:0] atomic;
+  amo_function_e [      WIDTH-1:0]                      amo_function;
+  logic          [      WIDTH-1:0][                1:0] order_bits;
+  logic          [ LOAD_PIPES-1:0][VADDR_W-PADDR_W-1:0] load_upper;
+  logic          [ LOAD_PIPES-1:0][    IMMEDIATE_W-1:0] load_immediate;
+  logic          [STORE_PIPES-1:0][VADDR_W-PADDR_W-1:0] store_upper;
+  logic          [STORE_PIPES-1:0][    IMMEDIATE_W-1:0] store_immediate;
+  logic          [ LOAD_PIPES-1:0]                      load_io;
+  logic          [STORE_PIPES-1:0]                      translation_io;
+  logic                                                 nonspec_response;
+  data_t                                                nonspec_data;
+  logic                                                 nonspec_success;
+  csr_request_t                                         csr;
+
   els_formal_tb u_harness (
     .clk_i                      (clk),
     .rst_ni                     (rst_n),
@@ -94,7 +109,20 @@ module els_formal_sim;
     .choice_loss_i              (loss),
     .choice_loss_line_i         (loss_line),
     .choice_drain_ready_i       (drain_ready),
-    .choice_nonspec_ready_i     (nonspec_ready)
+    .choice_nonspec_ready_i     (nonspec_ready),
+    .choice_atomic_i            (atomic),
+    .choice_amo_function_i      (amo_function),
+    .choice_order_bits_i        (order_bits),
+    .choice_load_upper_i        (load_upper),
+    .choice_load_immediate_i    (load_immediate),
+    .choice_store_upper_i       (store_upper),
+    .choice_store_immediate_i   (store_immediate),
+    .choice_load_io_i           (load_io),
+    .choice_translation_io_i    (translation_io),
+    .choice_nonspec_response_i  (nonspec_response),
+    .choice_nonspec_data_i      (nonspec_data),
+    .choice_nonspec_success_i   (nonspec_success),
+    .choice_csr_i               (csr)
   );
 
   // ==========================================================================
@@ -105,6 +133,15 @@ module els_formal_sim;
   // and wrap between them.
   function automatic logic [PADDR_W-1:0] near_address();
     return $urandom_range(3, 0) == 0 ? PADDR_W'($urandom) : PADDR_W'($urandom_range(15, 0));
+  endfunction
+
+  // A base whose sum with a random immediate lands on a near address, with
+  // random upper bits so that the adder carries across them
+  function automatic logic [VADDR_W-1:0] base_for(output logic [IMMEDIATE_W-1:0] immediate);
+    logic [VADDR_W-1:0] target;
+    immediate = IMMEDIATE_W'($urandom);
+    target    = {{$urandom, $urandom} >> PADDR_W, near_address()};
+    return target - VADDR_W'($signed(immediate));
   endfunction
 
   task automatic draw();
@@ -136,13 +173,22 @@ module els_formal_sim;
     loss_line      = LINE_W'($urandom);
     drain_ready    = ($urandom_range(3, 0) != 0);
     nonspec_ready  = 1'($urandom);
+    atomic           = ($bits(atomic))'($urandom);
+    amo_function     = ($bits(amo_function))'($urandom);
+    order_bits       = ($bits(order_bits))'($urandom);
+    load_io          = '0;
+    translation_io   = '0;
+    nonspec_response = 1'($urandom);
+    nonspec_data     = {$urandom, $urandom};
+    nonspec_success  = 1'($urandom);
+    csr              = '0;
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      load_address[pipe] = near_address();
+      {load_upper[pipe], load_address[pipe]} = base_for(load_immediate[pipe]);
       load_data[pipe]    = {$urandom, $urandom};
       load_result[pipe]  = ($urandom_range(15, 0) == 0) ? 3'($urandom_range(5, 0)) : 3'd0;
     end
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
-      store_address[pipe]      = near_address();
+      {store_upper[pipe], store_address[pipe]} = base_for(store_immediate[pipe]);
       translation_result[pipe] = ($urandom_range(15, 0) == 0) ? 2'($urandom) : 2'd0;
     end
     for (int port = 0; port < STORE_DATA_PORTS; port++) begin

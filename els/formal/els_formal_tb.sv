@@ -49,12 +49,36 @@ module els_formal_tb
   input logic                        choice_loss_i,
   input line_t                       choice_loss_line_i,
   input logic                        choice_drain_ready_i,
-  input logic                        choice_nonspec_ready_i
+  input logic                        choice_nonspec_ready_i,
+
+  // Choices of the wider environment
+  input logic [      WIDTH-1:0][1:0]                    choice_atomic_i,
+  input amo_function_e [WIDTH-1:0]                      choice_amo_function_i,
+  input logic [      WIDTH-1:0][1:0]                    choice_order_bits_i,
+  input logic [ LOAD_PIPES-1:0][VADDR_W-PADDR_W-1:0]    choice_load_upper_i,
+  input logic [ LOAD_PIPES-1:0][IMMEDIATE_W-1:0]        choice_load_immediate_i,
+  input logic [STORE_PIPES-1:0][VADDR_W-PADDR_W-1:0]    choice_store_upper_i,
+  input logic [STORE_PIPES-1:0][IMMEDIATE_W-1:0]        choice_store_immediate_i,
+  input logic [ LOAD_PIPES-1:0]                         choice_load_io_i,
+  input logic [STORE_PIPES-1:0]                         choice_translation_io_i,
+  input logic                                           choice_nonspec_response_i,
+  input data_t                                          choice_nonspec_data_i,
+  input logic                                           choice_nonspec_success_i,
+  input csr_request_t                                   choice_csr_i
 );
 
   localparam int unsigned ROB_COUNT_W = ROB_INDEX_W + 1;
   localparam int unsigned SQ_ENTRIES = STORE_QUEUE_ENTRIES;
   localparam int unsigned LQ_ENTRIES = LOAD_QUEUE_ENTRIES;
+
+  // Kind 3 (AMO or SC) is dispatched only in the wider environment. Without
+  // it the shadow treats the kind as before, so that the store-side
+  // invariants need not rule it out.
+`ifdef ELS_ATOMICS
+  localparam logic ATOMICS = 1'b1;
+`else
+  localparam logic ATOMICS = 1'b0;
+`endif
 
   // ==========================================================================
   // Reset release
@@ -122,6 +146,11 @@ module els_formal_tb
     return result;
   endfunction
 
+  function automatic paddr_t effective_address(input vaddr_t base,
+                                               input logic [IMMEDIATE_W-1:0] immediate);
+    return PADDR_W'(base + VADDR_W'($signed(immediate)));
+  endfunction
+
   function automatic logic bytes_equal(input data_t a, input data_t b, input byte_mask_t mask);
     logic equal;
     equal = 1'b1;
@@ -165,6 +194,17 @@ module els_formal_tb
   reservation_hold_t                                       reservation_hold;
   logic                                                    csr_ready;
   csr_response_t                                           csr_response;
+  csr_request_t                                            csr_request;
+
+  // Register port, idle unless ELS_REGISTERS is defined
+  always_comb begin
+    csr_request = '0;
+`ifdef ELS_REGISTERS
+    if (active) begin
+      csr_request = choice_csr_i;
+    end
+`endif
+  end
 
   els_top u_dut (
     .clk_i                            (clk_i),
@@ -196,7 +236,7 @@ module els_formal_tb
     .memory_els_nonspec_ready_i       (nonspec_ready),
     .memory_els_nonspec_response_i    (nonspec_response),
     .els_memory_reservation_hold_o    (reservation_hold),
-    .csr_els_request_i                ('0),
+    .csr_els_request_i                (csr_request),
     .els_csr_ready_o                  (csr_ready),
     .els_csr_response_o               (csr_response)
   );
@@ -244,12 +284,38 @@ module els_formal_tb
   data_t      [SQ_ENTRIES-1:0]            store_data_q;
   sq_t        [SQ_ENTRIES-1:0]            store_position_q;
 
+  // Non-speculative port and the irrevocable operation at the ROB head
+  logic                                   nonspec_outstanding_q;
+  logic                                   irrevocable_q;
+  rob_t                                   irrevocable_rob_q;
+  logic                                   nonspec_first_accept;
+  logic                                   irrevocable;
+  rob_t                                   irrevocable_rob;
+
   // Memory side and replay
   logic [MISS_HANDLES-1:0]                handle_busy_q;
   logic [LOAD_PIPES-1:0]                  load_allowed_q;
   logic [STORE_PIPES-1:0]                 store_allowed_q;
   logic                                   replay_pending_q;
   rob_t                                   replay_rob_q;
+
+  // ==========================================================================
+  // Irrevocable operation
+  // ==========================================================================
+  // The first request of an operation goes out only while it is at the ROB
+  // head, which stays put until it retires. From the cycle of its acceptance
+  // no kill or flush squashes it.
+  always_comb begin
+    nonspec_first_accept = 1'b0;
+    irrevocable          = 1'b0;
+    irrevocable_rob      = rob_head_q;
+`ifdef ELS_ATOMICS
+    nonspec_first_accept = nonspec_request.valid && nonspec_ready &&
+                           nonspec_request.kind != NONSPEC_UNLOCKING_WRITE;
+    irrevocable          = irrevocable_q || nonspec_first_accept;
+    irrevocable_rob      = irrevocable_q ? irrevocable_rob_q : rob_head_q;
+`endif
+  end
 
   // ==========================================================================
   // Kill, flush and replay answer
@@ -337,8 +403,10 @@ module els_formal_tb
   // ==========================================================================
   // Dispatch
   // ==========================================================================
-  // Kinds: 0 load, 1 store, 2 fence, 3 load. Slot indices come from the
-  // registered tails, as the core takes them.
+  // Kinds: 0 load, 1 store, 2 fence, 3 AMO or SC, which take an entry of
+  // both queues. Choice 3 is a load unless ELS_ATOMICS is defined, and there
+  // it gives an AMO, LR, SC or load. Slot indices come from the registered
+  // tails, as the core takes them.
   logic [SLOT_COUNT_W-1:0] group_size;
   logic [SLOT_COUNT_W-1:0] group_loads;
   logic [SLOT_COUNT_W-1:0] group_stores;
@@ -346,6 +414,7 @@ module els_formal_tb
   lq_t  [WIDTH-1:0]        slot_load_index;
   sq_t  [WIDTH-1:0]        slot_store_index;
   logic [WIDTH-1:0][1:0]   slot_kind;
+  logic [WIDTH-1:0]        slot_lr;
 
   always_comb begin
     group_size = (choice_group_size_i > SLOT_COUNT_W'(WIDTH)) ? SLOT_COUNT_W'(WIDTH)
@@ -360,23 +429,44 @@ module els_formal_tb
     dispatch     = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
       slot_kind[slot]        = (choice_kind_i[slot] == 2'd3) ? 2'd0 : choice_kind_i[slot];
+      slot_lr[slot]          = 1'b0;
+`ifdef ELS_ATOMICS
+      if (choice_kind_i[slot] == 2'd3) begin
+        slot_kind[slot] = (choice_atomic_i[slot] == 2'd0 || choice_atomic_i[slot] == 2'd2) ? 2'd3
+                                                                                          : 2'd0;
+        slot_lr[slot]   = choice_atomic_i[slot] == 2'd1;
+      end
+`endif
       slot_load_index[slot]  = lq_add(status.load_tail, LOAD_COUNT_W'(group_loads));
       slot_store_index[slot] = sq_add(status.store_tail, STORE_COUNT_W'(group_stores));
       if (SLOT_COUNT_W'(slot) < group_size) begin
-        if (slot_kind[slot] == 2'd1) begin
+        if (slot_kind[slot] == 2'd1 || slot_kind[slot] == 2'd3) begin
           group_stores = group_stores + 1'b1;
-        end else begin
+        end
+        if (slot_kind[slot] != 2'd1) begin
           group_loads = group_loads + 1'b1;
         end
       end
 
       dispatch.slot[slot].valid       = SLOT_COUNT_W'(slot) < group_size;
       dispatch.slot[slot].kind        = (slot_kind[slot] == 2'd1) ? KIND_STORE :
-                                        (slot_kind[slot] == 2'd2) ? KIND_FENCE : KIND_LOAD;
+                                        (slot_kind[slot] == 2'd2) ? KIND_FENCE :
+                                        (slot_kind[slot] == 2'd3) ?
+                                          ((choice_atomic_i[slot] == 2'd2) ? KIND_SC : KIND_AMO) :
+                                        slot_lr[slot] ? KIND_LR : KIND_LOAD;
       dispatch.slot[slot].size        = size_e'(choice_size_i[slot]);
-      dispatch.slot[slot].sign_extend = choice_sign_extend_i[slot];
+      if (slot_kind[slot] == 2'd3 || slot_lr[slot]) begin
+        dispatch.slot[slot].size         = choice_size_i[slot][0] ? SIZE_DOUBLE : SIZE_WORD;
+        dispatch.slot[slot].amo_function = amo_function_e'(
+          (choice_amo_function_i[slot] > AMO_MAXU) ? AMO_SWAP : choice_amo_function_i[slot]);
+        dispatch.slot[slot].aq           = choice_order_bits_i[slot][1];
+        dispatch.slot[slot].rl           = choice_order_bits_i[slot][0];
+      end
+      dispatch.slot[slot].sign_extend = choice_sign_extend_i[slot] ||
+                                        slot_kind[slot] == 2'd3 || slot_lr[slot];
       dispatch.slot[slot].fp_word     = choice_fp_word_i[slot] &&
-                                        choice_size_i[slot] == SIZE_WORD;
+                                        choice_size_i[slot] == SIZE_WORD &&
+                                        slot_kind[slot] != 2'd3 && !slot_lr[slot];
       dispatch.slot[slot].rob         = rob_step(rob_tail_q, ROB_COUNT_W'(slot));
       dispatch.slot[slot].destination = choice_destination_i[slot];
       dispatch.slot[slot].pc_hash     = PC_HASH_W'(choice_pc_hash_i[slot]);
@@ -416,6 +506,10 @@ module els_formal_tb
         load_issue[pipe].valid    = 1'b1;
         load_issue[pipe].index    = load_position_q[entry];
         load_issue[pipe].base     = VADDR_W'(choice_load_address_i[pipe]);
+`ifdef ELS_IMMEDIATE
+        load_issue[pipe].base      = {choice_load_upper_i[pipe], choice_load_address_i[pipe]};
+        load_issue[pipe].immediate = choice_load_immediate_i[pipe];
+`endif
       end
     end
   end
@@ -430,6 +524,10 @@ module els_formal_tb
         store_issue[pipe].valid = 1'b1;
         store_issue[pipe].index = store_position_q[entry];
         store_issue[pipe].base  = VADDR_W'(choice_store_address_i[pipe]);
+`ifdef ELS_IMMEDIATE
+        store_issue[pipe].base      = {choice_store_upper_i[pipe], choice_store_address_i[pipe]};
+        store_issue[pipe].immediate = choice_store_immediate_i[pipe];
+`endif
       end
     end
   end
@@ -463,6 +561,12 @@ module els_formal_tb
       load_response[pipe].handle  = choice_load_handle_i[pipe];
       load_response[pipe].address = load_request[pipe].address[PADDR_W-1:0];
       load_response[pipe].data    = choice_load_data_i[pipe];
+`ifdef ELS_ATOMICS
+      // An I/O answer is never a fault
+      load_response[pipe].io = choice_load_io_i[pipe] &&
+                               load_response[pipe].result != RESULT_PAGE_FAULT &&
+                               load_response[pipe].result != RESULT_ACCESS_FAULT;
+`endif
     end
     for (int pipe = 0; pipe < STORE_PIPES; pipe++) begin
       translation_response[pipe]         = '0;
@@ -475,6 +579,9 @@ module els_formal_tb
                                          : translation_result_e'(choice_translation_result_i[pipe]);
 `endif
       translation_response[pipe].address = translation_request[pipe].address[PADDR_W-1:0];
+`ifdef ELS_ATOMICS
+      translation_response[pipe].io      = choice_translation_io_i[pipe];
+`endif
     end
     wake.fill          = active ? (choice_fill_i & handle_busy_q) : '0;
     wake.refill        = active & choice_refill_i;
@@ -483,6 +590,11 @@ module els_formal_tb
     drain_ready        = choice_drain_ready_i;
     nonspec_ready      = choice_nonspec_ready_i;
     nonspec_response   = '0;
+`ifdef ELS_ATOMICS
+    nonspec_response.valid   = active && nonspec_outstanding_q && choice_nonspec_response_i;
+    nonspec_response.data    = choice_nonspec_data_i;
+    nonspec_response.success = choice_nonspec_success_i;
+`endif
   end
 
   // ==========================================================================
@@ -601,8 +713,15 @@ module els_formal_tb
   // ==========================================================================
   logic [ROB_ENTRIES-1:0] squashed;
   logic                   drain_accept;
+  logic                   store_release;
 
   assign drain_accept = drain.valid & drain_ready;
+
+`ifdef ELS_ATOMICS
+  assign store_release = u_dut.u_store_queue.release_head;
+`else
+  assign store_release = 1'b0;
+`endif
 
   always_comb begin
     rob_t first;
@@ -612,7 +731,7 @@ module els_formal_tb
       rob_t entry;
       entry = rob_step(first, ROB_COUNT_W'(slot));
       if (ROB_COUNT_W'(slot) + ROB_COUNT_W'(commit_count) < rob_used &&
-          rob_killed(entry, kill)) begin
+          rob_killed(entry, kill) && !(irrevocable && entry == irrevocable_rob)) begin
         squashed[entry.index] = 1'b1;
       end
     end
@@ -672,6 +791,9 @@ module els_formal_tb
       store_data_q         <= '0;
       store_position_q     <= '0;
       handle_busy_q        <= '0;
+      nonspec_outstanding_q <= 1'b0;
+      irrevocable_q        <= 1'b0;
+      irrevocable_rob_q    <= '0;
       load_allowed_q       <= '0;
       store_allowed_q      <= '0;
       replay_pending_q     <= 1'b0;
@@ -683,9 +805,10 @@ module els_formal_tb
       load_allowed_q  <= load_allowed;
       store_allowed_q <= store_allowed;
 
-      // Completions
+      // Completions. A writeback that names a plain store is not taken,
+      // because a store completes only through its two completions.
       for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-        if (writeback[pipe].valid) begin
+        if (writeback[pipe].valid && rob_kind_q[writeback[pipe].rob.index] != 2'd1) begin
           rob_done_q[writeback[pipe].rob.index]      <= 1'b1;
           rob_exception_q[writeback[pipe].rob.index] <=
             writeback[pipe].exception != EXCEPTION_NONE;
@@ -696,7 +819,8 @@ module els_formal_tb
           rob_address_done_q[address_completion[pipe].rob.index] <= 1'b1;
           rob_exception_q[address_completion[pipe].rob.index] <=
             address_completion[pipe].exception != EXCEPTION_NONE;
-          if (rob_data_done_q[address_completion[pipe].rob.index]) begin
+          if (rob_data_done_q[address_completion[pipe].rob.index] &&
+              !(ATOMICS && rob_kind_q[address_completion[pipe].rob.index] == 2'd3)) begin
             rob_done_q[address_completion[pipe].rob.index] <= 1'b1;
           end
         end
@@ -704,9 +828,10 @@ module els_formal_tb
       for (int port = 0; port < STORE_DATA_PORTS; port++) begin
         if (data_completion[port].valid) begin
           rob_data_done_q[data_completion[port].rob.index] <= 1'b1;
-          if (rob_address_done_q[data_completion[port].rob.index] ||
-              (address_completion[0].valid &&
-               address_completion[0].rob == data_completion[port].rob)) begin
+          if (!(ATOMICS && rob_kind_q[data_completion[port].rob.index] == 2'd3) &&
+              (rob_address_done_q[data_completion[port].rob.index] ||
+               (address_completion[0].valid &&
+                address_completion[0].rob == data_completion[port].rob))) begin
             rob_done_q[data_completion[port].rob.index] <= 1'b1;
           end
         end
@@ -729,9 +854,10 @@ module els_formal_tb
       // Squash
       for (int slot = 0; slot < ROB_ENTRIES; slot++) begin
         if (squashed[slot]) begin
-          if (rob_kind_q[slot] == 2'd1) begin
+          if (rob_kind_q[slot] == 2'd1 || (ATOMICS && rob_kind_q[slot] == 2'd3)) begin
             store_live_q[rob_store_position_q[slot].index] <= 1'b0;
-          end else begin
+          end
+          if (rob_kind_q[slot] != 2'd1) begin
             load_live_q[rob_load_position_q[slot].index] <= 1'b0;
           end
         end
@@ -756,7 +882,7 @@ module els_formal_tb
             rob_exception_q[entry]      <= 1'b0;
             rob_load_position_q[entry]  <= slot_load_index[slot];
             rob_store_position_q[entry] <= slot_store_index[slot];
-            if (slot_kind[slot] == 2'd1) begin
+            if (slot_kind[slot] == 2'd1 || slot_kind[slot] == 2'd3) begin
               store_live_q[slot_store_index[slot].index]       <= 1'b1;
               store_committed_q[slot_store_index[slot].index]  <= 1'b0;
               store_issued_q[slot_store_index[slot].index]     <= 1'b0;
@@ -766,9 +892,10 @@ module els_formal_tb
               store_rob_q[slot_store_index[slot].index]        <= dispatch.slot[slot].rob;
               store_size_q[slot_store_index[slot].index]       <= dispatch.slot[slot].size;
               store_position_q[slot_store_index[slot].index]   <= slot_store_index[slot];
-            end else begin
+            end
+            if (slot_kind[slot] != 2'd1) begin
               load_live_q[slot_load_index[slot].index]     <= 1'b1;
-              load_kind_q[slot_load_index[slot].index]     <= slot_kind[slot] != 2'd2;
+              load_kind_q[slot_load_index[slot].index]     <= slot_kind[slot] == 2'd0;
               load_issued_q[slot_load_index[slot].index]   <= 1'b0;
               load_rob_q[slot_load_index[slot].index]      <= dispatch.slot[slot].rob;
               load_size_q[slot_load_index[slot].index]     <= dispatch.slot[slot].size;
@@ -785,20 +912,22 @@ module els_formal_tb
       for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
         if (load_issue[pipe].valid) begin
           load_issued_q[load_issue[pipe].index.index]  <= 1'b1;
-          load_address_q[load_issue[pipe].index.index] <= PADDR_W'(load_issue[pipe].base);
+          load_address_q[load_issue[pipe].index.index] <=
+            effective_address(load_issue[pipe].base, load_issue[pipe].immediate);
         end
       end
-      store_stage_valid_q[1]   <= store_issue[0].valid;
+      store_stage_valid_q[1]   <= store_issue[0].valid &&
+                                  !rob_killed(store_rob_q[store_issue[0].index.index], kill);
       store_stage_entry_q[1]   <= store_issue[0].index.index;
       store_stage_rob_q[1]     <= store_rob_q[store_issue[0].index.index];
-      store_stage_address_q[1] <= PADDR_W'(store_issue[0].base);
+      store_stage_address_q[1] <= effective_address(store_issue[0].base, store_issue[0].immediate);
       if (store_slot_s1.valid) begin
-        store_stage_valid_q[1]   <= 1'b1;
+        store_stage_valid_q[1]   <= !rob_killed(store_rob_q[store_slot_s1.index.index], kill);
         store_stage_entry_q[1]   <= store_slot_s1.index.index;
         store_stage_rob_q[1]     <= store_rob_q[store_slot_s1.index.index];
         store_stage_address_q[1] <= PADDR_W'(store_slot_s1.address);
       end
-      store_stage_valid_q[2]   <= store_stage_valid_q[1];
+      store_stage_valid_q[2]   <= store_stage_valid_q[1] && !rob_killed(store_stage_rob_q[1], kill);
       store_stage_entry_q[2]   <= store_stage_entry_q[1];
       store_stage_rob_q[2]     <= store_stage_rob_q[1];
       store_stage_address_q[2] <= store_stage_address_q[1];
@@ -824,8 +953,8 @@ module els_formal_tb
         end
       end
 
-      // Drain
-      if (drain_accept) begin
+      // Drain, or the release of an AMO or SC entry
+      if (drain_accept || store_release) begin
         store_live_q[store_head_q.index] <= 1'b0;
         store_head_q                     <= sq_increment(store_head_q);
       end
@@ -840,6 +969,19 @@ module els_formal_tb
         if (load_response[pipe].valid && load_response[pipe].result == RESULT_MISS) begin
           handle_busy_q[load_response[pipe].handle] <= 1'b1;
         end
+      end
+
+      // Non-speculative port
+      if (nonspec_request.valid && nonspec_ready) begin
+        nonspec_outstanding_q <= 1'b1;
+      end else if (nonspec_response.valid) begin
+        nonspec_outstanding_q <= 1'b0;
+      end
+      if (irrevocable && retiring[irrevocable_rob.index]) begin
+        irrevocable_q <= 1'b0;
+      end else if (nonspec_first_accept) begin
+        irrevocable_q     <= 1'b1;
+        irrevocable_rob_q <= rob_head_q;
       end
 
       // Replay, until a kill or flush squashes its load
@@ -958,7 +1100,7 @@ module els_formal_tb
   // carry the store-entry and drain-progress obligations into the next.
   // They read registers inside the block by name, so a renamed register
   // breaks these proofs and not the design.
-  localparam int unsigned STORE_INVARIANTS = 9;
+  localparam int unsigned STORE_INVARIANTS = 14;
 
   function automatic logic sq_within(input sq_t first, input sq_t last);
     return 32'(first.index) < SQ_ENTRIES && 32'(last.index) < SQ_ENTRIES &&
@@ -1035,6 +1177,213 @@ module els_formal_tb
                                                         : rob_tail_q.index <= rob_head_q.index;
   end
 
+  // A live shadow entry holding the given ROB index
+  function automatic logic store_holds(input logic [STORE_INDEX_W-1:0] entry, input rob_t rob);
+    return 32'(entry) < SQ_ENTRIES && store_live_q[entry] && store_rob_q[entry] == rob;
+  endfunction
+
+  // Payload of each live entry, with the pipe stages, replay flops and
+  // completions that write it or report it
+  logic       payload_kept;
+  logic       stages_kept;
+  logic       drain_register_kept;
+  logic [4:0] payload_failed;
+  logic [12:0] stages_failed;
+
+  assign payload_kept = payload_failed == '0;
+  assign stages_kept  = stages_failed == '0;
+
+  always_comb begin
+    logic [STORE_INDEX_W-1:0] head;
+
+    // Entries
+    payload_failed = '0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      rob_t rob;
+      rob = store_rob_q[entry];
+      if (store_live_q[entry]) begin
+        if (u_dut.u_store_queue.static_q[entry].size != store_size_q[entry] ||
+            u_dut.u_store_queue.address_valid_q[entry] != store_known_q[entry] ||
+            u_dut.u_store_queue.data_valid_q[entry] != store_data_valid_q[entry] ||
+            (store_known_q[entry] && !store_issued_q[entry]) ||
+            (store_data_valid_q[entry] && !store_data_sent_q[entry]) ||
+            (u_dut.u_store_queue.parked_q[entry] &&
+             (store_known_q[entry] || !store_issued_q[entry])) ||
+            (store_committed_q[entry] &&
+             (!store_known_q[entry] || store_fault_q[entry] || !store_data_valid_q[entry]))) begin
+          payload_failed[0] = 1'b1;
+        end
+        if (store_known_q[entry] &&
+            ((u_dut.u_store_queue.address_q[entry].exception != EXCEPTION_NONE) !=
+             store_fault_q[entry])) begin
+          payload_failed[1] = 1'b1;
+        end
+        if (store_known_q[entry] && !store_fault_q[entry] &&
+            (u_dut.u_store_queue.address_q[entry].physical != store_address_q[entry] ||
+             u_dut.u_store_queue.address_q[entry].mask != store_mask_q[entry] ||
+             u_dut.u_store_queue.address_q[entry].io)) begin
+          payload_failed[2] = 1'b1;
+        end
+        if (store_data_valid_q[entry] && u_dut.u_store_queue.data_q[entry] != store_data_q[entry]) begin
+          payload_failed[3] = 1'b1;
+        end
+
+        // ROB flags of a store not yet committed
+        if (!store_committed_q[entry] &&
+            ((rob_address_done_q[rob.index] &&
+              (!store_known_q[entry] || rob_exception_q[rob.index] != store_fault_q[entry])) ||
+             (rob_data_done_q[rob.index] && !store_data_valid_q[entry]) ||
+             (rob_done_q[rob.index] &&
+              !(rob_address_done_q[rob.index] && rob_data_done_q[rob.index])))) begin
+          payload_failed[4] = 1'b1;
+        end
+      end
+    end
+
+    // Store pipe stages against the shadow's
+    stages_failed = '0;
+    if (u_dut.g_store_pipe[0].u_store_pipe.valid_s2_q &&
+        (!store_stage_valid_q[1] ||
+         u_dut.g_store_pipe[0].u_store_pipe.index_s2_q.index != store_stage_entry_q[1] ||
+         u_dut.g_store_pipe[0].u_store_pipe.static_s2_q.rob != store_stage_rob_q[1] ||
+         PADDR_W'(u_dut.g_store_pipe[0].u_store_pipe.address_s2_q) != store_stage_address_q[1] ||
+         !store_holds(store_stage_entry_q[1], store_stage_rob_q[1]) ||
+         store_known_q[store_stage_entry_q[1]] || !store_issued_q[store_stage_entry_q[1]] ||
+         u_dut.g_store_pipe[0].u_store_pipe.static_s2_q.size != store_size_q[store_stage_entry_q[1]] ||
+         u_dut.g_store_pipe[0].u_store_pipe.misaligned_s2_q !=
+           misaligned(store_size_q[store_stage_entry_q[1]], store_stage_address_q[1][2:0]) ||
+         u_dut.g_store_pipe[0].u_store_pipe.request_valid_q ==
+           u_dut.g_store_pipe[0].u_store_pipe.misaligned_s2_q ||
+         PADDR_W'(u_dut.g_store_pipe[0].u_store_pipe.request_address_q) != store_stage_address_q[1])) begin
+      stages_failed[0] = 1'b1;
+    end
+    if (!u_dut.g_store_pipe[0].u_store_pipe.valid_s2_q &&
+        (u_dut.g_store_pipe[0].u_store_pipe.request_valid_q || store_stage_valid_q[1])) begin
+      stages_failed[1] = 1'b1;
+    end
+    if (u_dut.g_store_pipe[0].u_store_pipe.valid_s3_q &&
+        (!store_stage_valid_q[2] ||
+         u_dut.g_store_pipe[0].u_store_pipe.index_s3_q.index != store_stage_entry_q[2] ||
+         u_dut.g_store_pipe[0].u_store_pipe.static_s3_q.rob != store_stage_rob_q[2] ||
+         PADDR_W'(u_dut.g_store_pipe[0].u_store_pipe.address_s3_q) != store_stage_address_q[2] ||
+         !store_holds(store_stage_entry_q[2], store_stage_rob_q[2]) ||
+         store_known_q[store_stage_entry_q[2]] || !store_issued_q[store_stage_entry_q[2]] ||
+         u_dut.g_store_pipe[0].u_store_pipe.static_s3_q.size != store_size_q[store_stage_entry_q[2]] ||
+         u_dut.g_store_pipe[0].u_store_pipe.misaligned_s3_q !=
+           misaligned(store_size_q[store_stage_entry_q[2]], store_stage_address_q[2][2:0]) ||
+         u_dut.g_store_pipe[0].u_store_pipe.answered_s3_q ==
+           u_dut.g_store_pipe[0].u_store_pipe.misaligned_s3_q ||
+         u_dut.g_store_pipe[0].u_store_pipe.io_s3_q)) begin
+      stages_failed[2] = 1'b1;
+    end
+    if (u_dut.g_store_pipe[0].u_store_pipe.valid_s3_q &&
+        u_dut.g_store_pipe[0].u_store_pipe.answered_s3_q &&
+        (u_dut.g_store_pipe[0].u_store_pipe.physical_s3_q != store_stage_address_q[2] ||
+         (u_dut.g_store_pipe[0].u_store_pipe.result_s3_q == TRANSLATION_MISS) != store_stage_miss_q ||
+         (u_dut.g_store_pipe[0].u_store_pipe.result_s3_q == TRANSLATION_PAGE_FAULT ||
+          u_dut.g_store_pipe[0].u_store_pipe.result_s3_q == TRANSLATION_ACCESS_FAULT) !=
+           store_stage_fault_q)) begin
+      stages_failed[3] = 1'b1;
+    end
+    if (u_dut.g_store_pipe[0].u_store_pipe.valid_s3_q &&
+        !u_dut.g_store_pipe[0].u_store_pipe.answered_s3_q &&
+        (store_stage_miss_q || store_stage_fault_q)) begin
+      stages_failed[4] = 1'b1;
+    end
+    if (!u_dut.g_store_pipe[0].u_store_pipe.valid_s3_q && store_stage_valid_q[2]) begin
+      stages_failed[5] = 1'b1;
+    end
+
+    // S4 and the two completions name a live store not yet committed, found
+    // through the shadow's store position of their ROB slot, and report its
+    // address or data known
+    begin
+      rob_t                     rob;
+      logic [STORE_INDEX_W-1:0] entry;
+
+      rob   = u_dut.g_store_pipe[0].u_store_pipe.rob_s4_q;
+      entry = rob_store_position_q[rob.index].index;
+      if (u_dut.g_store_pipe[0].u_store_pipe.valid_s4_q &&
+          (!store_holds(entry, rob) || store_committed_q[entry] || !store_known_q[entry] ||
+           rob_address_done_q[rob.index] ||
+           (u_dut.g_store_pipe[0].u_store_pipe.exception_s4_q != EXCEPTION_NONE) !=
+             store_fault_q[entry])) begin
+        stages_failed[6] = 1'b1;
+      end
+
+      rob   = address_completion[0].rob;
+      entry = rob_store_position_q[rob.index].index;
+      if (address_completion[0].valid &&
+          (!store_holds(entry, rob) || store_committed_q[entry] || !store_known_q[entry] ||
+           rob_address_done_q[rob.index] ||
+           (address_completion[0].exception != EXCEPTION_NONE) != store_fault_q[entry])) begin
+        stages_failed[7] = 1'b1;
+      end
+
+      rob   = data_completion[0].rob;
+      entry = rob_store_position_q[rob.index].index;
+      if (data_completion[0].valid &&
+          (!store_holds(entry, rob) || store_committed_q[entry] || !store_data_valid_q[entry])) begin
+        stages_failed[9] = 1'b1;
+      end
+    end
+    if (u_dut.g_store_pipe[0].u_store_pipe.valid_s4_q && address_completion[0].valid &&
+        u_dut.g_store_pipe[0].u_store_pipe.rob_s4_q == address_completion[0].rob) begin
+      stages_failed[8] = 1'b1;
+    end
+
+    // Store replay flops
+    if (u_dut.u_store_queue.replay_pending_q &&
+        (!store_holds(u_dut.u_store_queue.replay_index_q.index, u_dut.u_store_queue.replay_rob_q) ||
+         store_known_q[u_dut.u_store_queue.replay_index_q.index] ||
+         !store_issued_q[u_dut.u_store_queue.replay_index_q.index])) begin
+      stages_failed[10] = 1'b1;
+    end
+    if (u_dut.u_store_queue.replay_slot_q.valid &&
+        (!store_holds(u_dut.u_store_queue.replay_slot_q.index.index,
+                      store_rob_q[u_dut.u_store_queue.replay_slot_q.index.index]) ||
+         store_known_q[u_dut.u_store_queue.replay_slot_q.index.index] ||
+         !store_issued_q[u_dut.u_store_queue.replay_slot_q.index.index])) begin
+      stages_failed[11] = 1'b1;
+    end
+
+    // One copy of a store in flight at most: parked, in the replay flops,
+    // or in S2 or S3
+    begin
+      logic [SQ_ENTRIES-1:0] in_flight;
+      logic                  doubled;
+      in_flight = u_dut.u_store_queue.parked_q;
+      doubled   = 1'b0;
+      if (u_dut.u_store_queue.replay_pending_q) begin
+        doubled   = doubled | in_flight[u_dut.u_store_queue.replay_index_q.index];
+        in_flight[u_dut.u_store_queue.replay_index_q.index] = 1'b1;
+      end
+      if (u_dut.u_store_queue.replay_slot_q.valid) begin
+        doubled   = doubled | in_flight[u_dut.u_store_queue.replay_slot_q.index.index];
+        in_flight[u_dut.u_store_queue.replay_slot_q.index.index] = 1'b1;
+      end
+      if (u_dut.g_store_pipe[0].u_store_pipe.valid_s2_q) begin
+        doubled   = doubled | in_flight[u_dut.g_store_pipe[0].u_store_pipe.index_s2_q.index];
+        in_flight[u_dut.g_store_pipe[0].u_store_pipe.index_s2_q.index] = 1'b1;
+      end
+      if (u_dut.g_store_pipe[0].u_store_pipe.valid_s3_q) begin
+        doubled   = doubled | in_flight[u_dut.g_store_pipe[0].u_store_pipe.index_s3_q.index];
+      end
+      if (doubled) begin
+        stages_failed[12] = 1'b1;
+      end
+    end
+
+    // The drain register holds the head entry's payload
+    head = dut_store_head.index;
+    drain_register_kept = !drain.valid ||
+      (drain.address == u_dut.u_store_queue.address_q[head].physical &&
+       drain.mask == u_dut.u_store_queue.address_q[head].mask &&
+       drain.io == u_dut.u_store_queue.address_q[head].io &&
+       drain.data == (u_dut.u_store_queue.data_q[head] <<
+                      {u_dut.u_store_queue.address_q[head].physical[2:0], 3'b000}));
+  end
+
   logic [STORE_INVARIANTS-1:0] store_invariant;
   logic [STORE_INVARIANTS-1:0] store_invariant_held_q;
 
@@ -1045,7 +1394,7 @@ module els_formal_tb
     store_invariant[0] = u_dut.u_reset_sync.sync_q == release_q && release_q != 2'b10 &&
                          (active || (rob_used == '0 && store_live_q == '0 &&
                                      store_head_q == '0 && store_tail_q == '0 &&
-                                     drain_wait_q == '0));
+                                     drain_wait_q == '0 && store_stage_valid_q == '0));
 
     if (active) begin
       // Pointers
@@ -1121,6 +1470,13 @@ module els_formal_tb
           store_invariant[8] = 1'b0;
         end
       end
+
+      // Payload, pipe stages and drain register
+      store_invariant[9]  = payload_kept;
+      store_invariant[10] = stages_failed[5:0] == '0;
+      store_invariant[11] = stages_failed[9:6] == '0;
+      store_invariant[12] = stages_failed[12:10] == '0;
+      store_invariant[13] = drain_register_kept;
     end
   end
 
@@ -1145,6 +1501,16 @@ module els_formal_tb
       end
     end
     queues_full = load_live_q == '1 && store_live_q == '1;
+  end
+
+  // Accepted non-speculative requests by kind
+  logic [7:0] nonspec_accepted;
+
+  always_comb begin
+    nonspec_accepted = '0;
+    if (nonspec_request.valid && nonspec_ready) begin
+      nonspec_accepted[nonspec_request.kind] = 1'b1;
+    end
   end
 
   // Both queues have handed out an index of their second lap
@@ -1202,6 +1568,14 @@ module els_formal_tb
 `ifdef ELS_ENVIRONMENT
       assert (!nonspec_request.valid);
 `endif
+`ifdef ELS_WAKE_TIGHT
+      // A wait that reaches the full wake bound, asserted absent so that a
+      // failure is its witness
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        assert (!(u_dut.u_load_queue.u_checker.waiting_q[entry] &&
+                  32'(u_dut.u_load_queue.u_checker.wait_age_q[entry]) == LQ_ENTRIES + 3));
+      end
+`endif
 `ifdef ELS_COVER_ENVIRONMENT
       cover (forwarded != '0);
       cover (parked[PARK_FILL]);
@@ -1220,6 +1594,22 @@ module els_formal_tb
 `ifdef ELS_STORE_MISS
       cover ((u_dut.u_store_queue.parked_q & store_valid_dut) != '0);
       cover (store_slot_s1.valid);
+`endif
+`ifdef ELS_ATOMICS
+      cover (nonspec_accepted[NONSPEC_LR_READ]);
+      cover (nonspec_accepted[NONSPEC_IO_READ]);
+      cover (nonspec_accepted[NONSPEC_UNLOCKING_WRITE]);
+      cover (u_dut.load_queue_atomic_taken_l1);
+      cover (store_release);
+      cover (irrevocable_q && (kill.flush || kill.valid));
+      cover (drain_accept && drain.io);
+`endif
+`ifdef ELS_REGISTERS
+      cover (csr_request.valid && csr_request.write && csr_request.address == '0 &&
+             !csr_request.write_data[0] && !csr_request.write_data[1]);
+`endif
+`ifdef ELS_IMMEDIATE
+      cover (load_issue[0].valid && load_issue[0].immediate[IMMEDIATE_W-1]);
 `endif
 `endif
     end

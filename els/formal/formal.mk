@@ -14,7 +14,8 @@ FORMAL_SIM_CYCLES ?= 20000
 # [tasks] section. A file without one is a single task.
 FORMAL_FILES := $(sort $(notdir $(basename $(wildcard formal/*.sby))))
 
-FORMAL_SIM_SOURCES := -f rtl/formal.f +define+ELS_FORMAL_SIM +define+ELS_STORE_MISS $(CHECKERS) \
+FORMAL_SIM_SOURCES := -f rtl/formal.f +define+ELS_FORMAL_SIM +define+ELS_STORE_MISS +define+ELS_IMMEDIATE \
+                      $(CHECKERS) \
                       formal/els_formal_tb.sv formal/els_formal_sim.sv
 
 # The simulator command comes from the tool include with its fields filled in
