@@ -255,16 +255,30 @@ module efe_uop_queue
   assign target_wrong  = ~cut_any & matched_taken[last_slot] & direct[last_slot]
                        & keep[last_slot] & (target[last_slot] != entry.target);
 
+  // A taken slot before the block's first instruction, which a straddling
+  // predecessor moved past it, leaves the block's last chunk empty. The
+  // block then falls through to its own start.
+  logic empty_taken;
+  vpc_t empty_next;
+
+  assign empty_taken = entry.taken & chunk_last & ~(|keep);
+  assign empty_next  = take_stream ? pc[0] : decode_queue_chunk_i.end_address;
+
   always_comb begin
     redirect            = '0;
-    redirect.valid      = take & (cut_any | target_wrong);
+    redirect.valid      = take & (cut_any | target_wrong | empty_taken);
     redirect.pointer    = expected_q;
     redirect.offset     = cut_any ? cut_uop.offset : last_uop.offset;
     redirect.kind       = cut_any ? kind[cut_slot] : kind[last_slot];
     redirect.compressed = cut_any ? cut_uop.compressed : last_uop.compressed;
     redirect.taken      = 1'b1;
     redirect.pc         = target[last_slot];
-    if (cut_any) begin
+    if (empty_taken) begin
+      redirect.offset = taken_slot.offset;
+      redirect.kind   = KIND_NONE;
+      redirect.taken  = 1'b0;
+      redirect.pc     = empty_next;
+    end else if (cut_any) begin
       case (kind[cut_slot])
         KIND_JUMP, KIND_CALL: redirect.pc = target[cut_slot];
         KIND_RETURN:          redirect.pc = return_target;
@@ -313,13 +327,13 @@ module efe_uop_queue
         end
       end
     end
-    learn.findings.found_count  = found;
-    learn.findings.last         = chunk_last | cut_any;
-    learn.findings.last_offset  = last_uop.offset;
+    learn.findings.found_count = found;
+    learn.findings.last = chunk_last | cut_any;
+    learn.findings.last_offset = last_uop.offset;
     learn.findings.mispredicted = redirect.valid | slot_mismatch;
-    learn.findings.truncated    = (cut_any & ~redirect.taken) | (|(fault_slot & keep));
-    learn.findings.next_valid   = redirect.valid;
-    learn.findings.next         = redirect.pc;
+    learn.findings.truncated = (cut_any & ~redirect.taken) | (|(fault_slot & keep)) | empty_taken;
+    learn.findings.next_valid = redirect.valid;
+    learn.findings.next = redirect.pc;
   end
 
   // ==========================================================================
@@ -427,7 +441,9 @@ module efe_uop_queue
   end
 
   assign refill      = ~out_any | rename_queue_ready_i;
-  assign write_count = take ? in_count : '0;
+  // The write count does not wait for the merge decision, which gates only
+  // the write enables, to keep the FTQ's entry check off the select path
+  assign write_count = in_count;
   assign tail        = index_add(head_q, count_q);
 
   always_comb begin
@@ -448,7 +464,7 @@ module efe_uop_queue
         out_d[slot] = '0;
         if (SLOT_COUNT_W'(slot) < pop) begin
           out_d[slot] = entry_view[index_add(head_q, count_t'(slot))];
-        end else if (SLOT_COUNT_W'(slot) < pop + to_out) begin
+        end else if (take && (SLOT_COUNT_W'(slot) < pop + to_out)) begin
           out_d[slot] = incoming[SLOT_W'(SLOT_COUNT_W'(slot)-pop)];
         end
       end
@@ -501,7 +517,7 @@ module efe_uop_queue
   // --------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     for (int position = 0; position < WIDTH; position++) begin
-      if (!kill && (SLOT_COUNT_W'(position) < to_queue)) begin
+      if (take && (SLOT_COUNT_W'(position) < to_queue)) begin
         entry_q[index_add(tail, count_t'(position))] <=
           incoming[SLOT_W'(SLOT_COUNT_W'(position)+to_out)];
       end
@@ -534,7 +550,7 @@ module efe_uop_queue
         end
       end else begin
         head_q  <= index_add(head_q, count_t'(pop));
-        count_q <= count_q - count_t'(pop) + count_t'(to_queue);
+        count_q <= count_q - count_t'(pop) + (take ? count_t'(to_queue) : '0);
         out_q   <= out_d;
       end
 
