@@ -432,6 +432,9 @@ kind starting there (another instruction, or  the covering jump or call, or the 
 one that covers the slot)                     instruction  top, by the covering instruction
 Taken direct transfer at the taken slot whose kept         PC plus its offset
 predicted target differs from PC plus offset
+Predicted taken slot before the block's first none kept    the block's own first instruction
+instruction, which a straddling predecessor
+moved past it
 Conditional branch not predicted              kept         none, taken as not taken
 Indirect jump not predicted                   kept         none, taken as falling through
 Predicted slot on an instruction of another   kept         none, recorded as a mispredict
@@ -542,6 +545,12 @@ target runs it).
 
 11. Timing
 ==========
+
+``make synth`` of the large build, run at 02:25 before the changes below,
+missed 2.78 ns by 269 ps in ``efe_uop_queue``, on the path from the FTQ
+tail through the check of the FTQ entry and the merge decision into a queue
+entry. The merge decision now gates only the write enables, the output slot
+valid bits and the count. This was not measured again with ``make synth``.
 
 No make target synthesizes the delivery units alone yet. ``efe_uop_queue``
 of the large build and ``efe_ftq`` of the small build were each synthesized
