@@ -6,7 +6,7 @@
 # Settings
 # ------------------------------------------------------------------------------
 MODEL_DIR     ?= $(BUILD_DIR)/model
-MODELS        ?= els_message els_pipeline
+MODELS        ?= els_message els_pipeline els_pipeline_wait
 MODEL_CC      ?= cc
 MODEL_CFLAGS  ?= -O2 -mcx16
 MODEL_TIMEOUT ?= 300
