@@ -36,25 +36,25 @@ ends it.
 Each build selects its own copy of ``efe_config_pkg``. The table lists the
 values that change between builds.
 
-============================================ ============ ============ =========
-Parameter                                    Large        Small        Formal
-============================================ ============ ============ =========
-``WIDTH`` (W, micro-ops per cycle)           8            4            2
-``WINDOW_BYTES`` (aligned fetch window)      32           16           8
-``FTQ_ENTRIES``                              64           32           4
-``UOP_QUEUE_ENTRIES``                        48           24           4
-Micro-op cache sets x ways x micro-ops       64 x 4 x 8   32 x 4 x 4   2 x 2 x 2
-``BTB_SETS`` x ``BTB_WAYS``                  256 x 4      128 x 4      2 x 2
-``NEXT_BLOCK_ENTRIES``                       32           16           2
-``BIMODAL_ENTRIES`` (per branch slot)        4096         2048         8
-Tagged tables x entries                      4 x 1024     4 x 512      1 x 4
-Tagged history lengths                       8, 16, 32, 64 8, 16, 32, 64 4
-``GLOBAL_HISTORY_BITS``                      256          256          16
-``RAS_ENTRIES``                              32           32           4
-``INDIRECT_ENTRIES``                         256          128          2
-``FETCH_BUFFER_WINDOWS``                     4            4            2
-``VA_BITS`` (virtual address bits)           48           48           16
-============================================ ============ ============ =========
+============================================ ============== ============== =========
+Parameter                                    Large          Small          Formal
+============================================ ============== ============== =========
+``WIDTH`` (W, micro-ops per cycle)           8              4              2
+``WINDOW_BYTES`` (aligned fetch window)      32             16             8
+``FTQ_ENTRIES``                              64             32             4
+``UOP_QUEUE_ENTRIES``                        48             24             4
+Micro-op cache sets x ways x micro-ops       64 x 4 x 8     32 x 4 x 4     2 x 2 x 2
+``BTB_SETS`` x ``BTB_WAYS``                  256 x 4        128 x 4        2 x 2
+``NEXT_BLOCK_ENTRIES``                       32             16             2
+``BIMODAL_ENTRIES`` (per branch slot)        4096           2048           8
+Tagged tables x entries                      4 x 1024       4 x 512        1 x 4
+Tagged history lengths                       8, 16, 32, 64  8, 16, 32, 64  4
+``GLOBAL_HISTORY_BITS``                      256            256            16
+``RAS_ENTRIES``                              32             32             4
+``INDIRECT_ENTRIES``                         256            128            2
+``FETCH_BUFFER_WINDOWS``                     4              4              2
+``VA_BITS`` (virtual address bits)           48             48             16
+============================================ ============== ============== =========
 
 PCs are 64 bits at every port. A PC is canonical when bits 63 to
 ``VA_BITS``-1 are all equal. Instructions start on half-word boundaries. The
@@ -107,19 +107,19 @@ the next cycle. While ready is low the group is held unchanged, except that a
 redirect or flush in cycle 0 removes the killed slots from cycle 1 on. The
 table lists the fields of a slot.
 
-==================== ================== =========================================================
-Field                Type               Meaning
-==================== ================== =========================================================
-``valid``            logic              the slot holds a micro-op
-``pc``               ``pc_t``           PC of the instruction (64 bits, exact)
-``uop``              ``uop_t``          the micro-op (section 4)
-``ftq_pointer``      ``ftq_pointer_t``  FTQ entry of the instruction's block
-``exception``        ``exception_e``    none, instruction page fault, access fault, illegal
-``exception_value``  ``pc_t``           faulting address, or the instruction bits when illegal
-``ras_underflow``    logic              a return predicted with the return stack empty
-``branch``           logic              the micro-op is a control transfer and ``record`` is valid
+==================== =================== =========================================================
+Field                Type                Meaning
+==================== =================== =========================================================
+``valid``            logic               the slot holds a micro-op
+``pc``               ``pc_t``            PC of the instruction (64 bits, exact)
+``uop``              ``uop_t``           the micro-op (section 4)
+``ftq_pointer``      ``ftq_pointer_t``   FTQ entry of the instruction's block
+``exception``        ``exception_e``     none, instruction page fault, access fault, illegal
+``exception_value``  ``pc_t``            faulting address, or the instruction bits when illegal
+``ras_underflow``    logic               a return predicted with the return stack empty
+``branch``           logic               the micro-op is a control transfer and ``record`` is valid
 ``record``           ``branch_record_t`` branch record (section 5)
-==================== ================== =========================================================
+==================== =================== =========================================================
 
 The faulting address of a fetch fault is the instruction's PC, or the
 address of its second half when only the window holding that half faulted.
@@ -512,16 +512,16 @@ The fields of ``CONTROL`` are listed in the table below. A disabled
 predictor predicts nothing and trains nothing. A disabled micro-op cache
 neither hits nor fills.
 
-====== ====================== ===== =================================
-Bit    Field                  Reset Meaning
-====== ====================== ===== =================================
-0      ``UOP_CACHE_ENABLE``   1     micro-op cache
-1      ``NEXT_BLOCK_ENABLE``  1     next-block predictor
-2      ``TAGGED_ENABLE``      1     tagged direction tables
-3      ``RETURN_STACK_ENABLE`` 1    return stack
-4      ``INDIRECT_ENABLE``    1     indirect-target table
-5      ``PREFETCH_ENABLE``    1     prefetch hints
-====== ====================== ===== =================================
+====== ======================= ===== =================================
+Bit    Field                   Reset Meaning
+====== ======================= ===== =================================
+0      ``UOP_CACHE_ENABLE``    1     micro-op cache
+1      ``NEXT_BLOCK_ENABLE``   1     next-block predictor
+2      ``TAGGED_ENABLE``       1     tagged direction tables
+3      ``RETURN_STACK_ENABLE`` 1     return stack
+4      ``INDIRECT_ENABLE``     1     indirect-target table
+5      ``PREFETCH_ENABLE``     1     prefetch hints
+====== ======================= ===== =================================
 
 A counter counts up by the events of each cycle and wraps at 2^64. Each
 event is counted at the end of the cycle after the cycle in which the unit
