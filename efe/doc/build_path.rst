@@ -297,11 +297,11 @@ table gives their last results.
 =================================================== =========================================== ==========================
 Test (target, run from ``efe/``)                    Result                                      Builds
 =================================================== =========================================== ==========================
-``make -f dv/unit/build/Makefile                    every compressed encoding and 2,000,000     large, small, formal
-build-path-decode``                                 random 32-bit ones equal to the reference
+``build-path-decode`` of                           every compressed encoding and 2,000,000     large, small, formal
+``dv/unit/build/Makefile``                          random 32-bit ones equal to the reference
                                                     decoder
-``make -f dv/unit/build/Makefile                    200,000 random cycles with kills, faults,   large, small, formal
-build-path-fetch``                                  holds, slow answers and late cancels: no
+``build-path-fetch`` of                            200,000 random cycles with kills, faults,   large, small, formal
+``dv/unit/build/Makefile``                          holds, slow answers and late cancels: no
                                                     error, no assertion
 same test, latency phase                            kill to first micro-op at the decode        large, small, formal
                                                     output 6 cycles, 7 with a straddling first
