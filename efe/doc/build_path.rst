@@ -297,10 +297,10 @@ table gives their last results.
 =================================================== =========================================== ==========================
 Test (target, run from ``efe/``)                    Result                                      Builds
 =================================================== =========================================== ==========================
-``build-path-decode`` of                           every compressed encoding and 2,000,000     large, small, formal
+``build-path-decode`` of                            every compressed encoding and 2,000,000     large, small, formal
 ``dv/unit/build/Makefile``                          random 32-bit ones equal to the reference
                                                     decoder
-``build-path-fetch`` of                            200,000 random cycles with kills, faults,   large, small, formal
+``build-path-fetch`` of                             200,000 random cycles with kills, faults,   large, small, formal
 ``dv/unit/build/Makefile``                          holds, slow answers and late cancels: no
                                                     error, no assertion
 same test, latency phase                            kill to first micro-op at the decode        large, small, formal
