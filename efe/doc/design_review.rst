@@ -143,9 +143,9 @@ run that covers it. A test named here is a line of
      - A return predicted right after reset reads a return-stack entry that
        was never written and delivers an odd target.
      - medium
-     - The return stack's depth starts at zero, a return at depth zero is
-       marked with underflow, and the record carries the target with bit 0
-       clear.
+     - The return-stack entries are reset with the pointer and depth, and
+       the branch record of a predicted return or indirect jump carries its
+       target with bit 0 clear.
      - ``program`` with ``recursion``, ``jump_table`` and
        ``pointer_chase``, ``storm``, ``reset``.
    * - ER-7
