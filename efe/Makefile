@@ -54,6 +54,19 @@ SLANG_FLAGS       := -Wextra -Wpedantic -Werror
 SLANG_FLAGS       += -Wno-useless-cast
 
 # ------------------------------------------------------------------------------
+# Mutants
+# ------------------------------------------------------------------------------
+# Every row builds a copy of the tree and runs its line there. The reference
+# models and compiled programs of this tree serve every row.
+.PHONY: mutants
+
+mutants: programs
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv \
+	  --regression $(REGRESSION) --build-dir $(BUILD_DIR)/mutants \
+	  --tools-dir $(TOOLS_DIR) --reference-dir $(abspath $(REF_BUILD_DIR)) \
+	  --simulator $(SIM_NAME) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# ------------------------------------------------------------------------------
 # Synthesis
 # ------------------------------------------------------------------------------
 SYNTH_TOP           := efe_top
@@ -71,9 +84,10 @@ SYNTH_UNIT_PATHS_efe_top := efe_predict   u_predict.           efe_btb       u_p
                             efe_uop_cache u_uop_cache.         efe_uop_queue u_uop_queue.           \
                             efe_csr       u_csr.
 
-# The small build keeps its tables in flops, the largest of them past the
-# default memory limit
-SYNTH_MEMORY_LIMIT := $(if $(filter small,$(SYNTH_BUILD)),65536)
+# The micro-op queue and the FTQ are written and read several entries per
+# cycle, so they are flop arrays past the default memory limit in every build.
+# The small build also keeps its tables in flops.
+SYNTH_MEMORY_LIMIT := 65536
 
 include $(TOOLS_DIR)/synth.mk
 
@@ -87,6 +101,7 @@ help:
 	@echo "make format   format every RTL file and bound checker in place"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     regression on the simulator"
+	@echo "make mutants  mutant rows, each against its own test"
 	@echo "make synth    synthesis and timing (SYNTH_BUILD=large or small)"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
