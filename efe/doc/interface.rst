@@ -408,8 +408,9 @@ Field                 Bits    Meaning
 ``history_pointer`` is ``{ftq_pointer.index, uop.offset}`` packed from bit 0
 up and zero-extended to 10 bits. An instruction that the prediction did not
 know is sent predicted not taken with the fall-through as its target, except
-a direct jump or call, which the branch check redirects to and marks
-predicted taken.
+a direct jump, call or return, which the branch check redirects to and marks
+predicted taken with the target it chose (PC plus offset, or the return-stack
+top saved with the block).
 
 6. Timing
 =========
