@@ -412,6 +412,16 @@ a direct jump, call or return, which the branch check redirects to and marks
 predicted taken with the target it chose (PC plus offset, or the return-stack
 top saved with the block).
 
+5.1 Predictors
+--------------
+
+The prediction that the branch record and the delivered path follow is the
+front end's own. The direction predictor's index and tag hashes, counters,
+useful bits, provider and allocation rules, and the next-block predictor,
+block target buffer, return stack and indirect-target table are stated
+exactly in *Eindhoven-FE branch prediction*, sections 2 to 8, so that a model
+can be written from them.
+
 6. Timing
 =========
 
