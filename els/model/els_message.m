@@ -3,7 +3,7 @@
 -- ============================================================================
 
 -- ----------------------------------------------------------------------------
--- Sizes
+-- Sizes and rule switches
 -- ----------------------------------------------------------------------------
 const
   PROGRAM_SIZE : 4;
@@ -14,6 +14,12 @@ const
 
   -- Every committed operation writes at most once, so no line passes this.
   VERSION_MAX  : 2 * PROGRAM_SIZE;
+
+  -- Rule switches. Each true value is the rule of the plan, and false brings
+  -- back the failing form for a counterexample run.
+  LOSS_CLEARS_RESERVATION : true;
+  PROBES_WAIT_FOR_LOCK    : true;
+  HOLD_DEFERS_PROBES      : true;
 
 type
   hart_t    : 0..1;
@@ -219,8 +225,9 @@ end;
 
 function probe_deferred(h : hart_t; x : line_t) : boolean;
 begin
-  return locked(h, x) |
-         (hart[h].hold & hart[h].reservation_valid & hart[h].reservation_line = x);
+  return (PROBES_WAIT_FOR_LOCK & locked(h, x)) |
+         (HOLD_DEFERS_PROBES & hart[h].hold & hart[h].reservation_valid &
+          hart[h].reservation_line = x);
 end;
 
 procedure clear_operation(var operation : operation_t; stage : stage_t);
@@ -280,7 +287,8 @@ begin
     kill(h, target);
   endif;
 
-  if hart[h].reservation_valid & hart[h].reservation_line = x then
+  if LOSS_CLEARS_RESERVATION & hart[h].reservation_valid &
+     hart[h].reservation_line = x then
     clear_reservation(h);
   endif;
 end;
