@@ -113,8 +113,8 @@ No. Property                                Checks            Engine           D
                                             tags of each      1-step induction
                                             group
 4   The restore carries the map and         restore pulse     smtbmc yices,    unbounded,    restore_map
-    free-list head right after the          expected, map,    1-step induction terms open
-    winner's slot, from a checkpoint or by  free-list head
+    free-list head right after the          expected, map,    1-step induction one term
+    winner's slot, from a checkpoint or by  free-list head                     part open
     a walk, or the committed ones after a
     flush
 5   Every tag leaves the queue within       age of each live  smtbmc yices,    unbounded     life_bound, life
@@ -124,8 +124,9 @@ No. Property                                Checks            Engine           D
 === ======================================= ================= ================ ============= ================
 
 Properties 1 to 3 and 5 hold in every reachable state of their harness.
-Property 4 does so once every term of section 6.3 has passed, which had
-not happened at the last run (section 10). Two
+Property 4 does so once every term of section 6.3 has passed. At the last
+run every term passed except the base part of the walker term, which was
+stopped undecided (section 10). Two
 bounded tasks of the block harness stay beside them. The ``restore`` task
 checks property 4 on the whole block for 9 steps, which hold a restore
 from the branch's own checkpoint or a flush restore. The ``progress`` task
@@ -319,6 +320,30 @@ restore_walker      the walker blocks rename exactly while it is not idle, a res
                     expected map and head
 =================== ================================================================
 
+The covering and walker terms are proved in three parts each, and each
+part is a task of its own that assumes every whole term in the cycle
+before. The table lists the parts.
+
+====================== ==============================================================
+Task                   Part
+====================== ==============================================================
+restore_covers_pointer the covering pointer's checkpoint, replay count and age, and
+                       its live owner while both checkpoints are taken
+restore_covers_owned   every taken checkpoint with a live owner is the pointer's and
+                       is that owner's covering record
+restore_covers_tags    the covering record of one live tag, a free constant index
+restore_walker_block   the block, pending-restore and idle-state relations
+restore_walker_base    the base state: the replay from the base map gives the
+                       expected map and head
+restore_walker_walk    the replay state: the rest of the walk from the working map
+                       gives the expected map and head
+====================== ==============================================================
+
+Setting ``EBR_RESTORE_LENGTH`` asserts the walker parts for one replay
+length only (9 stands for 9 and more), so that a call meets a fixed number
+of log entries. One run of the base part for length 7 alone was stopped
+undecided after 12 minutes, and ``make formal-deep`` does not set it.
+
 The checkpoint terms carry the reserve argument of the architecture: a
 forced checkpoint is taken only more than ``REPLAY_MAX`` entries past the
 last one, so it never finds both checkpoints held by live owners, and the
@@ -445,7 +470,10 @@ The table gives the result of each task at its last run. The block tasks
 up to ``wraps`` are from the last complete run of ``make formal`` with
 ``FORMAL_JOBS`` = 3, before the life tasks were added. The life tasks, the
 restore tasks and the simulation runs are from their own runs on a machine
-shared with other work (load average 28 to 37 on 8 cores).
+shared with other work (load average 28 to 37 on 8 cores, and up to 70 for
+the restore tasks of the final harness). The restore times are wall-clock
+times of single ``sby`` runs of the task, at most three at a time, with a
+limit of 30 min each.
 
 =================================== ======================= ==================================
 Task                                Engine                  Result
@@ -459,17 +487,24 @@ wraps                               smtbmc yices            cover reached at ste
 life_bound                          smtbmc yices            pass, 1-step induction, 2 min
 life                                smtbmc yices            pass, 1-step induction, 1 min 30 s
 restore_tags, restore_rob,          smtbmc yices            pass, 1-step induction, up to 15
-restore_rob_tags,                                           min of CPU time each
-restore_rob_links,
-restore_rob_pairs
-restore_map, restore_log            smtbmc yices            pass, 1-step induction, on an
-                                                            earlier split of the same terms
-restore_covers, restore_walker      smtbmc yices            open after 24 min of CPU time
-                                                            each, stopped
-restore_chain, restore_chain_tags,  smtbmc yices            not run on the final harness
-restore_rename, restore_checkpoints
-restore_depth                       smtbmc yices            all 5 covers reached, steps 7 to
-                                                            14, 30 s
+restore_rob_tags,                                           min of CPU time each, before the
+restore_rob_links,                                          split of the covering and walker
+restore_rob_pairs                                           terms, not run again
+restore_map                         smtbmc yices            pass, 1-step induction, 86 s
+restore_log                         smtbmc yices            pass, 1-step induction, 78 s
+restore_chain                       smtbmc yices            pass, 1-step induction, 209 s
+restore_chain_tags                  smtbmc yices            pass, 1-step induction, 286 s
+restore_rename                      smtbmc yices            pass, 1-step induction, 115 s
+restore_checkpoints                 smtbmc yices            pass, 1-step induction, 143 s
+restore_covers_pointer              smtbmc yices            pass, 1-step induction, 21 s
+restore_covers_owned                smtbmc yices            pass, 1-step induction, 18 s
+restore_covers_tags                 smtbmc yices            pass, 1-step induction, 25 min
+restore_walker_block                smtbmc yices            pass, 1-step induction, 15 s
+restore_walker_base                 smtbmc yices            open: stopped undecided in the
+                                                            induction step at its 30 min
+                                                            limit
+restore_walker_walk                 smtbmc yices            pass, 1-step induction, 16 min
+restore_depth                       smtbmc yices            not run
 formal-sim, 4 seeds x 20,000 cycles simulator               pass, both harnesses, 18 s
 mutant-proofs, row 13               smtbmc yices            pass, 2-step induction
 =================================== ======================= ==================================

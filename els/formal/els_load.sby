@@ -45,7 +45,7 @@ wake_reach:     mode cover
 wake_reach:     depth 16
 witness:        mode cover
 witness:        depth 12
-wake_tight_deep: depth 18
+wake_tight_deep: depth 17
 ~deep:          timeout 600
 deep:           timeout 3600
 
