@@ -504,7 +504,8 @@ restore_walker_base                 smtbmc yices            open: stopped undeci
                                                             induction step at its 30 min
                                                             limit
 restore_walker_walk                 smtbmc yices            pass, 1-step induction, 16 min
-restore_depth                       smtbmc yices            not run
+restore_depth                       smtbmc yices            all 5 covers reached, steps 7 to
+                                                            14, 30 s, before the split
 formal-sim, 4 seeds x 20,000 cycles simulator               pass, both harnesses, 18 s
 mutant-proofs, row 13               smtbmc yices            pass, 2-step induction
 =================================== ======================= ==================================
