@@ -9,14 +9,18 @@ Eindhoven-LSU ordering models
 1. Design
 =========
 
-The ordering rules of the block are checked in two Murphi models before
+The ordering rules of the block are checked in three Murphi models before
 the ordering logic is written. The message model
-(``model/els_message.m``) runs two harts against a coherent memory side
-and checks the guarantees of the memory model on committed values. The
-pipeline model (``model/els_pipeline.m``) runs one hart cycle by cycle
-through L1 to L3, S1 to S4 and the line-loss pipe, and checks that no
-committed load holds a stale value and that no wake is lost. Both are
-checked by rumur with ``make model`` (section 6).
+(``model/els_message.m``) runs two harts against a coherent memory side,
+with AMO, LR and SC and the loss of a reservation, and checks the
+guarantees of the memory model on committed values. The pipeline model
+(``model/els_pipeline.m``) runs one hart cycle by cycle through L1 to L3,
+S1 to S4 and the line-loss pipe, and checks that no committed load holds a
+stale value and that no wake is lost. The store-data and wait model
+(``model/els_pipeline_wait.m``) is the pipeline model with store data
+that arrives on its own port, the retry response and the load-wait table,
+and without line losses. All three are checked by rumur with ``make
+model`` (section 7).
 
 Each line holds one byte-sized value, and that value is the line's
 version: the number of writes to the line in the coherence order. A store,
@@ -65,6 +69,9 @@ which makes probes to the reserved line wait until the SC, a loss of the
 line, a flush or the end of the hold. An SC without a valid reservation
 of its line fails at once. Otherwise it writes when the line is modified
 and the reservation is still valid. Any SC clears the reservation.
+A reservation is lost in two ways: another hart writes the line after the
+hold has ended (tests 8, 9 and 11), which reaches the reserving hart as a
+probe and so as a line loss, or the line is evicted.
 
 A line that leaves a hart's cache (invalidate, eviction) or loses write
 permission (downgrade) gives a line loss to that hart in the same step.
@@ -135,18 +142,24 @@ An AMO read, an LR read and the drain of a store with a forwarded load
 behind it resolve the version of that load: a load that forwarded from a
 store takes the store's version when the store drains.
 
-The checks were shown to fire by removing one rule at a time from a copy
-of the model. The table gives the check that stopped each run.
+The checks were shown to fire by turning off one rule at a time, with a
+switch in the model for the reservation, lock and hold rules and in a
+copy of the model for the others. The table gives the check that stopped
+each run.
 
-========================================== ===================================================
-Rule removed                               Check that fired
-========================================== ===================================================
-Line loss replays the younger load         fence
-Store address violation search             own older store
-Line loss clears the reservation           LR/SC atomicity
-Probes wait for a locked AMO line          a write without write permission (coherence)
-Fence waits for older stores to drain      fence predecessors
-========================================== ===================================================
+========================================== =================================================== ==========================
+Rule turned off                            Check that fired                                    Run
+========================================== =================================================== ==========================
+Line loss replays the younger load         fence                                               copy
+Store address violation search             own older store                                     copy
+Line loss clears the reservation           LR/SC atomicity (test 8, 949,989 states)            ``LOSS_CLEARS_RESERVATION``
+Probes wait for a locked AMO line          a write without write permission (test 7)           ``PROBES_WAIT_FOR_LOCK``
+Fence waits for older stores to drain      fence predecessors                                  copy
+========================================== =================================================== ==========================
+
+In the test 8 trace hart 0 reads X with its LR, loses X by an eviction,
+and hart 1 then runs its LR and SC on X. Hart 0 takes X back, and its SC
+writes with the reservation that the loss should have cleared.
 
 The fence-predecessor check is an assertion in the rule that performs the
 fence, so its row shows only that the check is reached.
@@ -243,10 +256,99 @@ Deadlock                 every reachable state has a rule that changes it (the e
 A line loss takes the next version of its line, as if another agent wrote
 it, and a drain takes the next version of its own line.
 
-4. Counterexamples
+4. Store-data and wait model
+============================
+
+4.1 Contents
+------------
+
+The model keeps the cycle rule, the stages, the bypasses and the checks of
+section 3 and adds the state in the table below. It has no line loss, so
+the line-loss pipe stays empty.
+
+====================== =================================================================================
+State                  Contents
+====================== =================================================================================
+Store queue            per entry also: data written
+Load queue             per entry also: wait bit read at dispatch, and the parks on retry, on store data
+                       and on older store addresses
+L3                     also whether any fill was presented in the L2 cycle (the retry wake)
+Load-wait table        one bit per program position, which stands for the PC hash
+Memory side            one retry answer per run
+====================== =================================================================================
+
+Each cycle takes one store event, which is either the address issue of a
+store or the write of its data. Data can therefore arrive before, in or
+after the S3 cycle of its store, but never in the cycle of its address
+issue. The wake input is a TLB refill or the timeout of a retried load,
+and the timeout may come in any cycle after the park, in place of the 16
+cycles. The stages then work as follows.
+
+- A load in L3 whose wait bit is set parks on older store addresses when
+  an older store address is unknown at the start of the cycle. It is woken
+  by the level of that condition.
+- A load in L3 that picked a store without data parks on that store's
+  data. A data write in the same cycle wakes it, as does the data write or
+  the drain of that store in any later cycle.
+- A retry answer parks the load, unless it forwards. Any fill of the L2 or
+  L3 cycle, a later fill or the timeout wakes it.
+- Only an L3 load that performs (a hit, or a forward with data present)
+  enters the violation search.
+- The oldest violation of S4 sets the wait bit of its load, which the
+  load reads when it is dispatched again after its kill.
+- A store commits only with its address completed and its data written.
+
+4.2 Programs
+------------
+
+Each run loads one of the programs below, with at most one retry answer.
+
+==== ============================= ============================================
+Test Program                       Case
+==== ============================= ============================================
+0    store X, load X, load X       forward, data before, in and after S3
+1    load Y, store X, load X       violation, training, wait after the kill
+2    store Y, store X, load X      wait for the address of another line
+3    load X, load X, load X        retry with and without fills
+4    store X, store X, load X      training by one store, wait for the other
+==== ============================= ============================================
+
+4.3 Checks
+----------
+
+The checks of section 3.3 hold, and the model adds those in the table
+below.
+
+======================== ====================================================================================
+Check                    Rule
+======================== ====================================================================================
+Wait table               a load dispatched with its wait bit set is never found stale by a violation search
+No lost data wake        a load parked on store data names a store in the queue whose data is not written
+No lost address wake     a load parked on older store addresses has an older store address unknown
+Deadlock                 a load parked on a retry with no miss outstanding is woken (the end of a run restarts)
+======================== ====================================================================================
+
+Each of the three new rules has a switch in the model, and each was
+turned off in turn. The table gives the check that stopped each run.
+
+============================================ ============================ =========================================
+Switch set to false                          Check that fired             Trace
+============================================ ============================ =========================================
+``DATA_PARK_SEES_WRITE`` (L3 park sees the   no lost data wake            test 1: the data of store X is written
+data write of its cycle)                                                  in the L3 cycle of load X, which picked
+                                                                          that store
+``RETRY_TIMER`` (timeout wakes a retry)      deadlock                     test 0: a load is answered retry while
+                                                                          no miss is outstanding, so no fill comes
+``WAIT_CHECK_AT_START`` (S3 address of the   wait table                   test 4: the younger store X trains the
+cycle not counted as known)                                               load, whose L3 after the kill meets S3
+                                                                          of the older store X
+============================================ ============================ =========================================
+
+5. Counterexamples
 ==================
 
-The message model found no counterexample to the plan's rules. The
+The message model found no counterexample to the plan's rules, and the
+store-data and wait model none with its rules on (section 4.3). The
 pipeline model has a switch for six of the rules it holds (the wake
 compare of LR-3, the clamp on the raised replay, the clamp of the checks
 in flight, the same-cycle clamp of a new check, the S3 bypass and the L3
@@ -315,7 +417,7 @@ only the same-cycle clamp of a new check switched off. The clamp is kept
 because it is the plan's rule, but the model does not show it to be
 needed.
 
-5. Decisions
+6. Decisions
 ============
 
 The plan leaves the points below open, and the models decide them as
@@ -355,8 +457,18 @@ stated.
   predecessor reads before it, and a younger load that read before the loss
   is then legal. The message model uses the step in which the fence
   performs, which is a stronger check that the design also meets there.
+- D-12. The wait-table condition of L3 uses the store addresses that the
+  L2 search saw, the S3 write of the L2 cycle included, which are those
+  registered at the start of the L3 cycle. The S3 write of the L3 cycle
+  must not count, because the search did not see that store (section 4.3,
+  ``WAIT_CHECK_AT_START``).
+- D-13. A load whose picked store has no data does not perform in L3, so
+  it enters neither the violation search nor the performed set of a loss.
+- D-14. The wait bit is read once, at dispatch. A load already in the
+  queue when its bit is set does not wait, and its second violation is
+  legal.
 
-6. Runs
+7. Runs
 =======
 
 ``make model`` in ``els/`` generates each checker with rumur on one thread,
@@ -364,18 +476,21 @@ compiles it with ``cc -O2 -mcx16``, and runs it with a 300-second limit.
 It fails unless each run ends by itself with no error and no deadlock and
 prints its state count. The table gives the results of ``make model``.
 
-================ ========== ============ =========== ========== ========== ==========
-Model            State bits States       Rules fired Wall time  CPU time   Result
-================ ========== ============ =========== ========== ========== ==========
-``els_message``  496        1,539,912    7,661,039   151 s      95 s       no error
-``els_pipeline`` 243        171,198      577,674     167 s      68 s       no error
-================ ========== ============ =========== ========== ========== ==========
+===================== ========== ============ =========== ========== ========== ==========
+Model                 State bits States       Rules fired Wall time  CPU time   Result
+===================== ========== ============ =========== ========== ========== ==========
+``els_message``       496        1,539,912    7,661,039   294 s      98 s       no error
+``els_pipeline``      243        171,198      577,674     137 s      70 s       no error
+``els_pipeline_wait`` 266        39,469       133,768     34 s       18 s       no error
+===================== ========== ============ =========== ========== ========== ==========
 
-The runs shared the machine with other jobs (load average about 35 on 8
+The runs shared the machine with other jobs (load average 35 to 50 on 8
 cores), so the wall times are upper figures and the CPU times are the
-better measure of the one-core cost.
+better measure of the one-core cost. The wall time of the message model
+came within 6 s of the limit at that load, so a busier machine can fail
+the target without a change to the model.
 
-7. Left out
+8. Left out
 ===========
 
 The message model leaves out store data ports, misaligned and faulting
@@ -392,3 +507,14 @@ park, the load-wait table, AMO, LR, SC and I/O loads, dispatch groups (one
 operation per cycle), and the drain port's ready (a committed store drains
 in the next cycle). Programs are the six of section 3.2, three operations
 each, with at most two line losses per run.
+
+The store-data and wait model brings store data, the retry response and
+the load-wait table in, and leaves out line losses, because the state
+count and the number of rule instances grew past what fits in five
+minutes on the loaded machine with them. It also leaves out a data write
+in the cycle of its store's address issue, a second retry in one run, the
+16-cycle count of the retry timeout (any later cycle stands for it), the
+table clear of ``CLEAR_INTERVAL`` and the ``SPECULATION_ENABLE`` and
+``FORWARD_ENABLE`` bits, the PC hash (one bit per program position, so no
+two loads share a bit), and everything the pipeline model leaves out.
+Programs are the five of section 4.2.
