@@ -157,6 +157,12 @@ Probes wait for a locked AMO line          a write without write permission (tes
 Fence waits for older stores to drain      fence predecessors                                  copy
 ========================================== =================================================== ==========================
 
+With the switch ``HOLD_DEFERS_PROBES`` off (probes no longer wait for
+the hold of an LR) the message model found no error in 1,539,912 states.
+The hold serves the progress of an LR and SC pair (D-2), and the model
+checks no progress beyond deadlock, so it does not show the hold to be
+needed.
+
 In the test 8 trace hart 0 reads X with its LR, loses X by an eviction,
 and hart 1 then runs its LR and SC on X. Hart 0 takes X back, and its SC
 writes with the reservation that the loss should have cleared.
