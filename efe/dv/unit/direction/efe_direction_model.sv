@@ -63,6 +63,7 @@ package efe_direction_model_pkg;
 
     // Expected P2 outputs
     bit p2_valid;
+    int p2_alternate;
     vpc_t p2_pc;
     direction_slot_t [BRANCH_SLOTS-1:0] p2_slot;
     direction_meta_t p2_meta;
@@ -119,6 +120,7 @@ package efe_direction_model_pkg;
       end
 
       p2_meta.provider = TABLE_ID_W'(provider);
+      p2_alternate     = alternate;
       provider_counter = '0;
       if (provider != 0) provider_counter = read_tagged[provider-1].counter;
       p2_meta.provider_counter = provider_counter;
@@ -134,6 +136,26 @@ package efe_direction_model_pkg;
         if (provider == 0 || alternate == 0)
           p2_meta.alternate_taken[slot] = p2_meta.bimodal_counter[slot] >= 2;
         else p2_meta.alternate_taken[slot] = read_tagged[alternate-1].counter[slot] >= 4;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Bimodal row of the block in P2
+    // ------------------------------------------------------------------------
+    // The row is read in the cycle before each cycle that shows the result,
+    // so it sees the tables after the edge and changes while a block waits.
+    function void refresh_bimodal();
+      logic [BIMODAL_INDEX_W-1:0] index;
+      index                   = bimodal_index(p2_pc);
+      p2_meta.bimodal_index   = index;
+      p2_meta.bimodal_counter = bimodal[index];
+      for (int slot = 0; slot < BRANCH_SLOTS; slot++) begin
+        if (p2_meta.provider == 0) begin
+          p2_slot[slot].taken          = p2_meta.bimodal_counter[slot] >= 2;
+          p2_slot[slot].low_confidence = p2_meta.bimodal_counter[slot] inside {2'd1, 2'd2};
+        end
+        if (p2_meta.provider == 0 || p2_alternate == 0)
+          p2_meta.alternate_taken[slot] = p2_meta.bimodal_counter[slot] >= 2;
       end
     endfunction
 
@@ -167,6 +189,8 @@ package efe_direction_model_pkg;
                        bit tagged_enable, direction_update_t update);
       vpc_t               next_pc;
       direction_history_t next_history;
+      bit                 moved;
+      bit                 held;
 
       bimodal_write    = 1'b0;
       clear_write      = 1'b0;
@@ -182,8 +206,10 @@ package efe_direction_model_pkg;
         train(update);
       end
 
-      // P1 to P2
-      if (advance && p1_valid) begin
+      // P1 to P2, or the block in P2 held
+      moved = advance && p1_valid;
+      held  = p2_valid && !advance;
+      if (moved) begin
         evaluate(tagged_enable);
         p2_pc    = p1_pc;
         p2_valid = 1'b1;
@@ -229,6 +255,8 @@ package efe_direction_model_pkg;
       p1_pc      = next_pc;
       p1_history = next_history;
       if (advance) p1_valid = 1'b1;
+
+      if (moved || held) refresh_bimodal();
     endfunction
 
     // ------------------------------------------------------------------------

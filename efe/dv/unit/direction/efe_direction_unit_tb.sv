@@ -35,6 +35,7 @@ module efe_direction_unit_tb;
   logic                                  rst_n = 1'b0;
   logic                                  tagged_enable;
   logic                                  advance;
+  logic                                  hold;
   vpc_t                                  lookup_pc;
   direction_history_t                    lookup_history;
   direction_slot_t    [BRANCH_SLOTS-1:0] slot_seen;
@@ -48,6 +49,7 @@ module efe_direction_unit_tb;
     .rst_ni             (rst_n),
     .tagged_enable_i    (tagged_enable),
     .advance_i          (advance),
+    .hold_i             (hold),
     .lookup_pc_p0_i     (lookup_pc),
     .lookup_history_p0_i(lookup_history),
     .direction_slot_p2_o(slot_seen),
@@ -150,6 +152,7 @@ module efe_direction_unit_tb;
   task automatic tick(bit lookup_advance, vpc_t pc, direction_history_t history,
                       direction_update_t training);
     advance        = lookup_advance;
+    hold           = model.p2_valid && !lookup_advance;
     lookup_pc      = pc;
     lookup_history = history;
     update         = training;
@@ -204,6 +207,7 @@ module efe_direction_unit_tb;
   task automatic reset_and_clear(bit walk_lookups = 1'b0);
     direction_update_t clear;
     advance = 1'b0;
+    hold    = 1'b0;
     update  = '0;
     rst_n   = 1'b0;
     model.reset();
@@ -584,6 +588,7 @@ module efe_direction_unit_tb;
     phase          = "reset";
     tagged_enable  = 1'b1;
     advance        = 1'b0;
+    hold           = 1'b0;
     lookup_pc      = '0;
     lookup_history = '0;
     update         = '0;
