@@ -43,10 +43,10 @@ formal: formal-proofs formal-sim
 
 # Any failed, undecided or timed-out task gives a nonzero exit. The proof
 # files name their sources relative to their own folder, so they run from
-# there. Each task is its own run, so that its time limit starts with the
-# task and not with the first task of a queue.
+# there. Each task is its own run in a folder of its own, so that its time
+# limit starts with the task and parallel runs share no status database.
 sby_tasks = cd formal && printf '%s\n' $(2) | \
-            xargs -P $(FORMAL_JOBS) -I{} sby -f --prefix $(abspath $(FORMAL_DIR))/$(1) $(1).sby {}
+            xargs -P $(FORMAL_JOBS) -I{} sby -f -d $(abspath $(FORMAL_DIR))/$(1)_{} $(1).sby {}
 
 formal-proofs:
 	mkdir -p $(FORMAL_DIR)
