@@ -13,7 +13,7 @@ SYNTH_SCRIPT    := $(TOOLS_DIR)/synth.tcl
 SYNTH_COMMAND   := gatesyn $(SYNTH_SCRIPT)
 SYNTH_THREADS   ?= 8
 SYNTH_UNIT_PATHS ?= $(SYNTH_UNIT_PATHS_$(SYNTH_TOP))
-SYNTH_MACROS    ?= fakeregfile_32x46 fakeram7_256x32
+SYNTH_MACROS    ?= $(PNR_MACROS)
 
 # The small build keeps its tables in flops. The largest, the indirect-target
 # table of 256 x 64 bits, is over gatesyn's default memory limit of 4,096 bits.

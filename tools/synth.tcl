@@ -28,13 +28,10 @@ set libraries [list \
   $library_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
 
 # Macros of the block, named by the caller
-if {[info exists env(SYNTH_MACROS)] && $env(SYNTH_MACROS) ne ""} {
-  set macros $env(SYNTH_MACROS)
-} else {
-  set macros {fakeregfile_32x46 fakeram7_256x32}
-}
-foreach macro $macros {
-  lappend libraries $library_dir/$macro.lib
+if {[info exists env(SYNTH_MACROS)]} {
+  foreach macro $env(SYNTH_MACROS) {
+    lappend libraries $library_dir/$macro.lib
+  }
 }
 
 # Same barred cells as the platform: fractional drives, scan flops, clock gates
