@@ -149,8 +149,9 @@ Field           Width            Meaning
 ``block``       1                rename must not present a group
 =============== ================ ===============================================
 
-``free_tags`` is exact for the cycle in which it is seen. Frees at commit and
-squashes by a kill show up in it one cycle after their edge.
+``free_tags`` is exact for the cycle in which it is seen. A tag freed at
+commit or squashed by a kill at the edge that ends cycle c is counted from
+cycle c+1.
 
 ``ebr_rename_restore_o`` (``restore_t``) is a one-cycle pulse with the map
 (``LOG_REGS`` physical register numbers) and the free-list head that rename
@@ -347,8 +348,9 @@ is in reset: ``free_tags`` is 0, ``block`` is high, ``ebr_csr_ready_o`` is
 low, no pulse output is valid and every input is ignored. The first cycle
 after that accepts a full group, results and a commit. After reset
 ``free_tags`` equals ``TAGS``, ``next_tag`` is tag 0 with wrap bit 0, the maps
-are the identity, the free-list heads are 0, the ROB head copy is 0, and
-every checkpoint is free.
+are the identity, the free-list heads are 0, the ROB head copy is 0,
+every checkpoint is free, and every distance and indirect-target entry is
+invalid.
 
 7. Meeting rules
 ================
@@ -522,9 +524,11 @@ A record is trained at the first outcome below:
   is freed untrained if the marked branch is squashed.
 * The event's instruction commits (it is older than the ROB head). The
   confidence falls by one. A record whose entry was invalid is freed with no
-  write.
+  write. This outcome is taken at the end of the cycle after the commit,
+  once the ROB head copy has passed the event's instruction.
 
-A flush frees every record untrained. Training writes go through the same
+A flush frees every record untrained. A training write due in the flush
+cycle is dropped with its record. Training writes go through the same
 single port as the lookups. A lookup has priority and a training write waits
 in its record, except that with no record free the oldest waiting write
 (by event age) goes first and the lookup of that cycle is lost. The write
