@@ -379,7 +379,8 @@ after an LR read is accepted for 64 cycles, and falls in the cycle after the
 reservation is cleared if that comes first. It names the reserved line. The
 memory side should defer probes of that line from the cycle it accepts the
 LR read, one cycle before the output rises, and then while the output is
-valid.
+valid. A fault answer to the LR read clears the reservation, and the hold
+falls in the cycle after that answer.
 
 3.11 Register port
 ------------------
@@ -433,6 +434,11 @@ Condition (``park_e``) Cause                                                    
 ``PARK_SEQUENCER``     LR, or ``io`` high on a load                                                                     performed by the atomic sequencer
 ====================== ================================================================================================ ==============================================
 
+When several conditions hold, the first of this order applies: no response
+(retry), TLB miss, I/O or LR (sequencer), unknown older store address,
+picked store that cannot forward (drain, then data), then the cache result.
+A load that can forward does not park on a miss.
+
 A fill or refill presented in the L2 or L3 cycle of the load that parks on
 it wakes the load, so such a wake is never lost. The store conditions are
 levels and cannot be missed. A load parked on store data is woken by that
@@ -468,8 +474,9 @@ The violation search covers every load-kind entry from the store's load
 boundary on that has performed, and every load in a load pipe's L3 that
 performs in that cycle, with overlapping bytes in the same 8-byte word and
 a forward source older than the store or none. Each such load read a stale
-value. The oldest one is replayed (cause store-load) and the load-wait
-table bit of its PC hash is set.
+value. The oldest one is replayed (cause store-load), and the load-wait
+table bit of its PC hash is set when that replay is sent. A pick that
+section 3.5 does not send sets no bit.
 
 A store whose translation misses writes nothing in S3 and parks on the next
 TLB refill, with the wake rule of loads. The store replay scheduler issues
@@ -530,10 +537,10 @@ entries are free, and one store drains per cycle.
 ------------
 
 A barrier is a fence with r or i in its successor set (FENCE.TSO and
-FENCE.I included), or any AMO, LR or SC. A fence counts as performed once
-every older load-queue entry has performed and, when w or o is in its
-predecessor set, every older store has drained. Fences therefore perform in
-program order. A fence with neither r nor i in its successor set performs
+FENCE.I included), or any AMO, LR or SC. A fence performs at the end of the
+first cycle that starts with every older load-queue entry performed and,
+with w or o in its predecessor set, every older store drained, so each fence
+of a chain takes one cycle more than the one before it. A fence with neither r nor i in its successor set performs
 at dispatch. An AMO, LR or SC performs when the sequencer delivers its
 result, which is never before the older stores have drained.
 
@@ -604,21 +611,29 @@ operation starts when it is the oldest load-queue entry, its ROB index is
 the commit port's ``head``, every older store has drained and, for an AMO or
 SC, its address and data are in. The table lists the requests it sends.
 
-============================================== ================================= ==========================
+============================================== ================================= ===========================================================================
 Operation                                      Requests                          Result
-============================================== ================================= ==========================
-AMO                                            locked read, then unlocking write old value, extended
-LR                                             LR read, sets the reservation     value read, extended
+============================================== ================================= ===========================================================================
+AMO                                            locked read, then unlocking write old value, sign-extended from 32 bits for a word operation, whatever
+                                                                                 ``sign_extend`` holds
+LR                                             LR read, sets the reservation     value read, sign-extended from 32 bits for a word operation, whatever
+                                                                                 ``sign_extend`` holds
 SC, reservation valid and covering the address conditional write                 0 on success, 1 on failure
 SC, no valid reservation                       none                              1
-I/O load                                       I/O read                          value read, extended
-============================================== ================================= ==========================
+I/O load                                       I/O read                          value read, extended as ``sign_extend`` gives
+============================================== ================================= ===========================================================================
 
 The unlocking write of an AMO is sent two cycles after the read data
 arrives. An AMO or SC store-queue entry is released when its write is
-accepted, or at once when an SC fails. Any SC clears the reservation, as do
-a line loss of the reserved line and a flush that cancels no accepted
-access. The result enters the last load pipe's L1 and leaves through its
+accepted. The released entry can still be found by the store-queue search
+for up to two cycles after the acceptance, and a load that parks on it is
+woken. An SC without a valid reservation sends no request, and its
+store-queue entry is released at the end of the cycle after the sequencer
+starts it. Any SC clears the reservation, as do a line loss of the reserved
+line and a flush that cancels no accepted access. A flush in the cycle in
+which the LR read is accepted keeps the reservation. An SC that starts in
+the cycle of a loss of its reserved line still sends its conditional write,
+which the memory side fails. The result enters the last load pipe's L1 and leaves through its
 writeback three cycles later.
 
 Once the memory side accepts the first request of an operation, the
@@ -629,7 +644,8 @@ from that cycle on a kill or flush that covers it squashes it like any
 other operation, so the core's flush for the trap removes it. A flush before acceptance cancels it, and it starts again when
 it is redispatched. An AMO, LR or SC whose address has an exception, or to
 an I/O address, sends no request and writes back with the exception (an
-access fault for the I/O case).
+access fault for the I/O case). An LR whose address has an exception writes
+back from its own load pipe at L1+3.
 
 7. Kill and flush
 =================
@@ -708,25 +724,33 @@ Registers are 64 bits wide at 8-byte aligned addresses on a 12-bit byte
 address. One request is accepted per cycle. A write takes effect at the end
 of its cycle. Addresses not in the map read 0 and ignore writes. Counters
 can be written, which loads them. Each counter counts its events one cycle
-after they happen. The table lists the registers.
+after they happen, in the stage that the table names. The table lists the
+registers.
 
-======= ==================== ====== ===========================================
-Address Name                 Access Contents
-======= ==================== ====== ===========================================
+======= ==================== ====== =========================================== ==============================================
+Address Name                 Access Contents                                    Stage of the event
+======= ==================== ====== =========================================== ==============================================
 0x000   ``CONTROL``          RW     configuration fields below
-0x100   ``LOADS``            RW     load writebacks from the load pipes
-0x108   ``STORES``           RW     stores accepted by the drain port
-0x110   ``FORWARDS``         RW     load writebacks with forwarded data
-0x118   ``VIOLATIONS``       RW     store-load replays sent
-0x120   ``ORDERING_REPLAYS`` RW     ordering replays sent
-0x128   ``MISS_PARKS``       RW     loads parked on a cache miss
-0x130   ``TLB_PARKS``        RW     loads and stores parked on a TLB miss
-0x138   ``PARTIAL_PARKS``    RW     loads parked on a store that cannot forward
-0x140   ``WAIT_PARKS``       RW     loads parked on unknown store addresses
-0x148   ``AMOS``             RW     AMOs performed
-0x150   ``SC_FAILURES``      RW     SC that failed
-0x158   ``LINE_LOSSES``      RW     line losses presented
-======= ==================== ====== ===========================================
+0x100   ``LOADS``            RW     load writebacks from the load pipes         L3
+0x108   ``STORES``           RW     stores accepted by the drain port           drain acceptance
+0x110   ``FORWARDS``         RW     load writebacks with forwarded data         L3
+0x118   ``VIOLATIONS``       RW     store-load replays sent                     S4 (violation pick)
+0x120   ``ORDERING_REPLAYS`` RW     ordering replays sent                       *c+2* of the line loss (pick)
+0x128   ``MISS_PARKS``       RW     loads parked on a cache miss                L3
+0x130   ``TLB_PARKS``        RW     loads and stores parked on a TLB miss       L3 for a load, S3 for a store
+0x138   ``PARTIAL_PARKS``    RW     loads parked on a store that cannot forward L3
+0x140   ``WAIT_PARKS``       RW     loads parked on unknown store addresses     L3
+0x148   ``AMOS``             RW     AMOs performed                              acceptance of the unlocking write
+0x150   ``SC_FAILURES``      RW     SC that failed                              sequencer start with no valid reservation, or
+                                                                                the answer of a failed conditional write
+0x158   ``LINE_LOSSES``      RW     line losses presented                       *c* of the line loss
+======= ==================== ====== =========================================== ==============================================
+
+An event of an operation that a kill or flush squashes in the cycle of the
+event is not counted. A sequencer result in L3 whose operation is still
+irrevocable (section 6) is not squashed, so it is counted. Stores at the drain port, AMO writes and conditional-write
+answers belong to operations that can no longer be squashed, and a line loss
+belongs to no operation.
 
 The fields of ``CONTROL`` are listed in the table below.
 
@@ -740,5 +764,7 @@ Bits Field                  Reset Meaning
 
 The load-wait table clears in every cycle in which the low N bits of a free
 running 32-bit cycle counter are zero, so N = 0 clears it in every cycle.
+``SPECULATION_ENABLE`` and ``FORWARD_ENABLE`` act on a load with the values
+held in its L3 cycle.
 With forwarding disabled, a load that would forward parks until the store
 has drained.
