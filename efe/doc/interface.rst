@@ -103,9 +103,10 @@ Each slot of ``efe_rename_group_o`` is a ``delivered_uop_t``. Slots are
 filled from slot 0 without gaps, and a slot's micro-op is older than every
 micro-op in a higher slot or a later group. The group is taken whole in a
 cycle in which ``rename_efe_ready_i`` is high, and the next group appears in
-the next cycle. While ready is low the group is held unchanged, except that a
-redirect or flush in cycle 0 removes the killed slots from cycle 1 on. The
-table lists the fields of a slot.
+the next cycle. While ready is low a group with a valid slot is held
+unchanged, except that a redirect or flush in cycle 0 removes the killed
+slots from cycle 1 on. An empty group may be filled. The table lists the
+fields of a slot.
 
 ==================== =================== =========================================================
 Field                Type                Meaning
@@ -126,9 +127,15 @@ address of its second half when only the window holding that half faulted.
 The exception value of an illegal instruction is its encoding, zero-extended
 (16 bits for a compressed encoding, 32 bits otherwise). A faulting micro-op
 has unit ``UNIT_ILLEGAL`` only when it is illegal. A fetch-fault micro-op
-has every ``uop`` field zero except ``compressed`` and ``offset``, because its
-bits were never read. It is the last micro-op delivered before the next
-redirect or flush.
+(its fields are given in section 4) is the last micro-op delivered before
+the next redirect or flush.
+
+``ras_underflow`` is set on a return at its block's predicted taken slot
+that was predicted with the return stack at depth zero. A return that the
+branch check finds never carries it.
+
+A block can deliver no micro-op, so the ``ftq_pointer`` of consecutive
+micro-ops may skip FTQ entries.
 
 3.2 Redirect
 ------------
@@ -237,7 +244,9 @@ answer, so answers are never refused.
 ``efe_memory_prefetch_o`` carries a 64-byte line address for a block ahead of
 delivery whose line differs from the last hint. It is taken when
 ``memory_efe_prefetch_ready_i`` is high and may be dropped by the memory
-side. No hint is sent while prefetch is disabled (section 9).
+side. No hint is sent while prefetch is disabled (section 9). A restart
+clears the last hint. While prefetch is disabled, candidates are dropped and
+still become the last hint.
 
 4. Micro-op format
 ==================
@@ -272,8 +281,10 @@ Field                Bits    Meaning
 
 Fields that the table in section 4.1 does not name for an instruction are
 zero, except ``branch_kind``, which is ``KIND_NONE`` for every micro-op that
-is not a control transfer, illegal ones included. An unused register is class
-none with number 0. Integer register
+is not a control transfer, illegal ones included. A fetch-fault micro-op has
+every ``uop`` field zero except ``compressed`` and ``offset``, ``branch_kind``
+included, because its bits were never read, and its ``branch`` bit is 0. An
+unused register is class none with number 0. Integer register
 x0 is given as class none with number 0 wherever it is a source or a
 destination, so a source of class none reads zero. A compressed instruction
 gives the micro-op of its 32-bit expansion with ``compressed`` set and the
@@ -339,8 +350,37 @@ The AMO op codes are ``OP_AMOSWAP`` to ``OP_AMOMAXU`` in ``efe_pkg``. A
 load's ``size`` and ``unsigned_op`` are ``funct3[1:0]`` and ``funct3[2]``.
 ``ordering`` is ``inst[26:25]``. ``double_op`` is the ``fmt`` field
 (``inst[25]``) except where the table names another format. The CSR op codes
-equal ``funct3``. Decoding does not check the CSR number, the privilege mode
-or ``mstatus.FS``, which are the core's.
+equal ``funct3``. The CSR number and FENCE's ``inst[31:20]`` are
+zero-extended into ``immediate``, and ``double_op`` is 0 for FLW, FLD, FSW and
+FSD. Decoding does not check the CSR number, the privilege mode or
+``mstatus.FS``, which are the core's.
+
+The table gives the code of each unit and of each operation within it, as
+``unit`` and ``op`` hold them.
+
+============ ==== ================================================================================
+Unit         Code Operations (``op`` code)
+============ ==== ================================================================================
+``ALU``      0    ADD 0, SUB 1, SLL 2, SLT 3, SLTU 4, XOR 5, SRL 6, SRA 7, OR 8, AND 9, LUI 10,
+                  AUIPC 11
+``BRANCH``   1    BEQ 0, BNE 1, BLT 4, BGE 5, BLTU 6, BGEU 7, JAL 8, JALR 9
+``MULTIPLY`` 2    MUL 0, MULH 1, MULHSU 2, MULHU 3
+``DIVIDE``   3    DIV 4, DIVU 5, REM 6, REMU 7
+``LOAD``     4    MEMORY 0
+``STORE``    5    MEMORY 0
+``ATOMIC``   6    LR 0, SC 1, AMOSWAP 2, AMOADD 3, AMOXOR 4, AMOAND 5, AMOOR 6, AMOMIN 7, AMOMAX 8,
+                  AMOMINU 9, AMOMAXU 10
+``FLOAT``    7    FADD 0, FSUB 1, FMUL 2, FDIV 3, FSQRT 4, FSGNJ 5, FSGNJN 6, FSGNJX 7, FMIN 8,
+                  FMAX 9, FCVT_FF 10, FCVT_FI 11, FCVT_IF 12, FMV_FI 13, FMV_IF 14, FEQ 15, FLT 16,
+                  FLE 17, FCLASS 18, FMADD 19, FMSUB 20, FNMSUB 21, FNMADD 22
+``CSR``      8    CSRRW 1, CSRRS 2, CSRRC 3, CSRRWI 5, CSRRSI 6, CSRRCI 7
+``SYSTEM``   9    ECALL 0, EBREAK 1, MRET 2, SRET 3, WFI 4, SFENCE_VMA 5
+``FENCE``    10   FENCE 0, FENCE_I 1
+``ILLEGAL``  15   0
+============ ==== ================================================================================
+
+The W forms take the code of their operation with ``word`` set, and the
+immediate forms that of the register form (ADDI is ADD).
 
 4.2 Control-transfer kinds
 --------------------------
@@ -533,6 +573,8 @@ Bit    Field                   Reset Meaning
 4      ``INDIRECT_ENABLE``     1     indirect-target table
 5      ``PREFETCH_ENABLE``     1     prefetch hints
 ====== ======================= ===== =================================
+
+Bits of ``CONTROL`` not named read 0 and ignore writes.
 
 A counter counts up by the events of each cycle and wraps at 2^64. Each
 event is counted at the end of the cycle after the cycle in which the unit

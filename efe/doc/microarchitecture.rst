@@ -581,6 +581,3 @@ longest found by reading the RTL.
   own cycle.
 * A chunk is written only when the queue has room for W micro-ops, even when
   part of it goes straight to the output group.
-* The record of a cut return is marked predicted taken to the return-stack
-  top, where *Eindhoven-FE interface* section 5 gives predicted not taken
-  with the fall-through.
