@@ -15,7 +15,22 @@ if {[info exists ::env(PRE_FLOORPLAN_TOOL_TCL)] && $::env(PRE_FLOORPLAN_TOOL_TCL
 # left free, because the clock tree and the reset tree are built outside it.
 set untouched_module els_reset_sync
 
+# Tops whose text instantiates the synchronizer
+set holding_tops {els_top}
+
 set block [ord::get_db_block]
+set top   [$block getName]
+
+# A flat netlist has no trace of the synchronizer, so the design name tells
+# whether the top holds it. A hierarchical link also shows it as a module
+# instance. Either one makes its cells compulsory.
+set holds [expr {$top in $holding_tops}]
+foreach module_inst [$block getModInsts] {
+  if {[[$module_inst getMaster] getName] eq $untouched_module} {
+    set holds 1
+  }
+}
+
 set cells {}
 foreach inst [$block getInsts] {
   set module [$inst getModule]
@@ -24,7 +39,11 @@ foreach inst [$block getInsts] {
   }
 }
 if {[llength $cells] == 0} {
-  error "floorplan: no cell of $untouched_module"
+  if {$holds} {
+    error "floorplan: no cell of $untouched_module"
+  }
+  puts "floorplan: $top does not instantiate $untouched_module, nothing to keep"
+  return
 }
 
 set nets {}
