@@ -179,6 +179,7 @@ module efe_uop_queue
   vpc_t         [       WIDTH-1:0] pc;
   vpc_t         [       WIDTH-1:0] target;
   vpc_t         [       WIDTH-1:0] fall_through;
+  logic         [       WIDTH-1:0] jump;
   logic         [       WIDTH-1:0] direct;
   logic         [       WIDTH-1:0] at_taken;
   logic         [       WIDTH-1:0] matched_taken;
@@ -199,20 +200,22 @@ module efe_uop_queue
       target[slot] = vpc_add(pc[slot], uop[slot].immediate);
       fall_through[slot] =
         vpc_add(pc[slot], uop[slot].compressed ? IMMEDIATE_W'(2) : IMMEDIATE_W'(4));
-      direct[slot]       = (kind[slot] == KIND_CONDITIONAL)
-                         | (kind[slot] == KIND_JUMP)
-                         | (kind[slot] == KIND_CALL);
+
+      // A JALR call has a register target and is checked as an indirect jump
+      jump[slot] = (kind[slot] == KIND_JUMP)
+                 | ((kind[slot] == KIND_CALL) & (uop[slot].op == OP_JAL));
+      direct[slot] = (kind[slot] == KIND_CONDITIONAL) | jump[slot];
       at_taken[slot] = entry.taken & (uop[slot].offset == taken_slot.offset);
       matched_taken[slot] = at_taken[slot] & (kind[slot] == taken_slot.kind);
       covers_taken[slot]  = entry.taken
                           & (at_taken[slot]
                              | (~uop[slot].compressed & (uop[slot].offset + 1'b1 == taken_slot.offset)));
 
-      // A jump, call or return that is not the predicted taken slot, and a
-      // predicted taken slot with no transfer of its kind, both cut here
+      // A direct jump or call or a return that is not the predicted taken
+      // slot, and a predicted taken slot with no transfer of its kind, both
+      // cut here
       cut[slot] = slot_valid[slot] & ~fault_slot[slot]
-                & ((((kind[slot] == KIND_JUMP) | (kind[slot] == KIND_CALL)
-                     | (kind[slot] == KIND_RETURN)) & ~matched_taken[slot])
+                & (((jump[slot] | (kind[slot] == KIND_RETURN)) & ~matched_taken[slot])
                    | (covers_taken[slot] & ~matched_taken[slot]));
     end
   end
@@ -279,14 +282,14 @@ module efe_uop_queue
       redirect.taken  = 1'b0;
       redirect.pc     = empty_next;
     end else if (cut_any) begin
-      case (kind[cut_slot])
-        KIND_JUMP, KIND_CALL: redirect.pc = target[cut_slot];
-        KIND_RETURN:          redirect.pc = return_target;
-        default: begin
-          redirect.pc    = fall_through[cut_slot];
-          redirect.taken = 1'b0;
-        end
-      endcase
+      if (jump[cut_slot]) begin
+        redirect.pc = target[cut_slot];
+      end else if (kind[cut_slot] == KIND_RETURN) begin
+        redirect.pc = return_target;
+      end else begin
+        redirect.pc    = fall_through[cut_slot];
+        redirect.taken = 1'b0;
+      end
     end
   end
 
@@ -310,8 +313,7 @@ module efe_uop_queue
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].kind = kind[slot];
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].compressed = uop[slot].compressed;
         learn.findings.found[found[ACTUAL_COUNT_W-2:0]].taken =
-          matched_taken[slot] | (cut[slot] & (kind[slot] != KIND_CONDITIONAL)
-                                 & (kind[slot] != KIND_INDIRECT));
+          matched_taken[slot] | (cut[slot] & (jump[slot] | (kind[slot] == KIND_RETURN)));
         found = found + 1'b1;
       end
     end
