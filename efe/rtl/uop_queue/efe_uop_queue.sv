@@ -64,12 +64,14 @@ module efe_uop_queue
   uop_group_t         out_q;
   ftq_pointer_t       expected_q;
   logic               cut_pending_q;
+  logic               fault_stop_q;
   frontend_redirect_t redirect_q;
   check_learn_t       learn_q;
 
   logic               kill;
   logic               kill_all;
   logic               kill_core;
+  logic               fault_kept;
 
   assign kill      = ftq_kill_i.valid;
   assign kill_all  = kill & (ftq_kill_i.source == KILL_FLUSH);
@@ -80,6 +82,9 @@ module efe_uop_queue
   // ==========================================================================
   // Blocks are written strictly in FTQ order. A chunk of a block already
   // passed (the rest of a block cut by the check) is taken and dropped.
+  // After a kept fetch-fault micro-op nothing is written until a core
+  // redirect or flush. Chunks of younger blocks are held meanwhile, and that
+  // kill empties both paths.
   check_entry_t entry;
   logic         room;
   logic         can_write;
@@ -95,7 +100,7 @@ module efe_uop_queue
   assign entry = ftq_queue_entry_i;
 
   assign room = (count_t'(ENTRIES) - count_q) >= count_t'(WIDTH);
-  assign can_write = room & entry.valid & ~cut_pending_q & ~kill;
+  assign can_write = room & entry.valid & ~cut_pending_q & ~fault_stop_q & ~kill;
   assign stream_stale = cache_queue_chunk_i.valid & ftq_older(
     cache_queue_chunk_i.pointer, expected_q
   );
@@ -293,6 +298,8 @@ module efe_uop_queue
     end
   end
 
+  assign fault_kept = |(fault_slot & keep);
+
   // --------------------------------------------------------------------------
   // Findings for training
   // --------------------------------------------------------------------------
@@ -329,13 +336,13 @@ module efe_uop_queue
         end
       end
     end
-    learn.findings.found_count = found;
-    learn.findings.last = chunk_last | cut_any;
-    learn.findings.last_offset = last_uop.offset;
+    learn.findings.found_count  = found;
+    learn.findings.last         = chunk_last | cut_any;
+    learn.findings.last_offset  = last_uop.offset;
     learn.findings.mispredicted = redirect.valid | slot_mismatch;
-    learn.findings.truncated = (cut_any & ~redirect.taken) | (|(fault_slot & keep)) | empty_taken;
-    learn.findings.next_valid = redirect.valid;
-    learn.findings.next = redirect.pc;
+    learn.findings.truncated    = (cut_any & ~redirect.taken) | fault_kept | empty_taken;
+    learn.findings.next_valid   = redirect.valid;
+    learn.findings.next         = redirect.pc;
   end
 
   // ==========================================================================
@@ -533,6 +540,7 @@ module efe_uop_queue
       out_q         <= '0;
       expected_q    <= '0;
       cut_pending_q <= 1'b0;
+      fault_stop_q  <= 1'b0;
       redirect_q    <= '0;
       learn_q       <= '0;
     end else begin
@@ -566,6 +574,15 @@ module efe_uop_queue
         cut_pending_q <= 1'b0;
       end else if (redirect.valid) begin
         cut_pending_q <= 1'b1;
+      end
+
+      // Only a core redirect or flush ends the stop. No front-end kill can
+      // come meanwhile, because a fault chunk raises no redirect and nothing
+      // is written after it.
+      if (kill_all || kill_core) begin
+        fault_stop_q <= 1'b0;
+      end else if (take && fault_kept) begin
+        fault_stop_q <= 1'b1;
       end
 
       redirect_q       <= redirect;
