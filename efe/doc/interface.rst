@@ -434,7 +434,7 @@ Field                 Bits    Meaning
 ``pc``                64      PC of the instruction
 ``kind``              3       section 4.2
 ``compressed``        1       the instruction is 16 bits
-``predicted_taken``   1       predicted direction (1 for a jump, call or return)
+``predicted_taken``   1       predicted direction (always 1 for a JAL or a return)
 ``predicted_target``  64      predicted target when taken, else the fall-through
 ``low_confidence``    1       the direction came from a weak counter
 ``folded_history``    10      folded global history of the block
@@ -448,9 +448,12 @@ Field                 Bits    Meaning
 ``history_pointer`` is ``{ftq_pointer.index, uop.offset}`` packed from bit 0
 up and zero-extended to 10 bits. An instruction that the prediction did not
 know is sent predicted not taken with the fall-through as its target, except
-a direct jump, call or return, which the branch check redirects to and marks
-predicted taken with the target it chose (PC plus offset, or the return-stack
-top saved with the block).
+a direct jump or call (JAL) or a return, which the branch check redirects to
+and marks predicted taken with the target it chose (PC plus offset, or the
+return-stack top saved with the block). A JALR call is therefore sent like an
+indirect jump. It is predicted taken to the prediction's target only at a
+predicted taken slot of kind call, and otherwise not taken with the
+fall-through.
 
 5.1 Predictors
 --------------

@@ -425,18 +425,21 @@ the rules, of which the first in program order applies.
 ============================================= ============ ====================================
 Found                                         Block        Front-end redirect to
 ============================================= ============ ====================================
-Jump or call not at the predicted taken slot  cut after it PC plus its offset
+Direct jump or call (JAL) not at the          cut after it PC plus its offset
+predicted taken slot
 Return not at the predicted taken slot        cut after it return-stack top saved with the block
-Predicted taken slot with no transfer of its  cut after    fall-through, or the target of a
-kind starting there (another instruction, or  the covering jump or call, or the return-stack
-one that covers the slot)                     instruction  top, by the covering instruction
-Taken direct transfer at the taken slot whose kept         PC plus its offset
-predicted target differs from PC plus offset
+Predicted taken slot with no transfer of its  cut after    fall-through, or the target of the
+kind starting there (another instruction, or  the covering covering direct jump or call (JAL),
+one that covers the slot)                     instruction  or the return-stack top, by the
+                                                           covering instruction
+Taken direct transfer (conditional branch or  kept         PC plus its offset
+JAL) at the taken slot whose predicted target
+differs from PC plus offset
 Predicted taken slot before the block's first none kept    the block's own first instruction
 instruction, which a straddling predecessor
 moved past it
 Conditional branch not predicted              kept         none, taken as not taken
-Indirect jump not predicted                   kept         none, taken as falling through
+Indirect jump or JALR call not predicted      kept         none, taken as falling through
 Predicted slot on an instruction of another   kept         none, recorded as a mispredict
 kind, or inside one, off the path
 ============================================= ============ ====================================
@@ -444,8 +447,11 @@ kind, or inside one, off the path
 The redirect leaves a flop in the cycle after the write and is taken by the
 FTQ as a restart of source front end, which kills everything younger than
 the cut block. Between the write and that restart the queue writes nothing.
-A cut never falls on a fetch-fault micro-op, which stays the last one
-delivered.
+A cut never falls on a fetch-fault micro-op. Once a chunk whose fetch-fault
+micro-op is kept has been written, a stop bit keeps the queue from writing
+either path and from raising a front-end redirect until the next core
+redirect or flush, so the fault micro-op stays the last one delivered.
+Chunks of younger blocks wait in their paths until that kill removes them.
 
 
 
@@ -461,9 +467,9 @@ direction and target.
 =============================================== ========= ==========================================
 Micro-op                                        Taken     Target
 =============================================== ========= ==========================================
-Matched taken slot, direct transfer             1         PC plus offset
-Matched taken slot, indirect jump or return     1         FTQ target with bit 0 cleared
-Cut jump, call or return                        1         the front-end redirect's PC
+Matched taken slot, conditional branch or JAL   1         PC plus offset
+Matched taken slot, JALR                        1         FTQ target with bit 0 cleared
+Cut direct jump or call (JAL), or return        1         the front-end redirect's PC
 Any other transfer                              0         fall-through
 =============================================== ========= ==========================================
 
