@@ -213,6 +213,11 @@ module efe_uop_queue_checker
       end
     end
 
+    call_is_jal_or_jalr :
+    assert property (take && keep[slot] && (kind[slot] == KIND_CALL) |->
+                     (uop[slot].op == OP_JAL) || (uop[slot].op == OP_JALR))
+    else $error("call with an op other than JAL or JALR");
+
     register_call_cut_only_at_taken_slot :
     assert property (register_call && !covers_predicted |-> !cut[slot])
     else $error("register-target call not predicted and cut");

@@ -206,9 +206,11 @@ module efe_uop_queue
       fall_through[slot] =
         vpc_add(pc[slot], uop[slot].compressed ? IMMEDIATE_W'(2) : IMMEDIATE_W'(4));
 
-      // A JALR call has a register target and is checked as an indirect jump
+      // A JALR call has a register target and is checked as an indirect jump.
+      // A call's op is OP_JAL or OP_JALR, which differ in bit 0 alone, so one
+      // bit tells them apart on the write-select path.
       jump[slot] = (kind[slot] == KIND_JUMP)
-                 | ((kind[slot] == KIND_CALL) & (uop[slot].op == OP_JAL));
+                 | ((kind[slot] == KIND_CALL) & (uop[slot].op[0] == OP_JAL[0]));
       direct[slot] = (kind[slot] == KIND_CONDITIONAL) | jump[slot];
       at_taken[slot] = entry.taken & (uop[slot].offset == taken_slot.offset);
       matched_taken[slot] = at_taken[slot] & (kind[slot] == taken_slot.kind);
