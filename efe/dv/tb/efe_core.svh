@@ -88,6 +88,7 @@ class efe_core;
   flush_t          flush_request;
   bit              refetch_requested;
   pc_t             refetch_pc;
+  bit              hold_traps;
 
   // Redirect chosen this cycle, applied after the group is taken
   int              chosen_position;
@@ -115,6 +116,14 @@ class efe_core;
   pc_t             watch_pc;
   longint unsigned watch_mispredicts;
 
+  // Correct-path records of the watched transfer
+  pc_t             watch_target;
+  longint unsigned watch_records;
+  longint unsigned watch_hits;
+  delivered_uop_t  watch_first;
+  bit              watch_next_pending;
+  pc_t             watch_next;
+
   // Counts
   longint unsigned delivered;
   longint unsigned wrong_path;
@@ -130,6 +139,7 @@ class efe_core;
   longint unsigned interrupts;
   longint unsigned invalidates;
   longint unsigned fault_uops;
+  longint unsigned after_fault_uops;
   longint unsigned illegal_uops;
   longint unsigned compressed_uops;
   longint unsigned straddles;
@@ -221,6 +231,16 @@ class efe_core;
     return record;
   endfunction
 
+  function void watch(pc_t pc, pc_t target);
+    watch_pc           = pc;
+    watch_target       = target;
+    watch_records      = 0;
+    watch_hits         = 0;
+    watch_mispredicts  = 0;
+    watch_next_pending = 1'b0;
+    watch_next         = '0;
+  endfunction
+
   function efe_record get_record(longint unsigned index);
     int position;
     while (record_base + records.size() <= index) void'(step_model());
@@ -300,9 +320,9 @@ class efe_core;
       end
       KIND_JUMP, KIND_CALL: begin
         entry.actual_taken = 1'b1;
-        entry.actual_next  = entry.control.direct ? entry.slot.pc + entry.control.offset
-                                                  : (flip ? code_target()
-                                                          : entry.slot.record.predicted_target);
+        if (entry.control.direct) entry.actual_next = entry.slot.pc + entry.control.offset;
+        else entry.actual_next = (flip || !entry.slot.record.predicted_taken)
+                                 ? code_target() : entry.slot.record.predicted_target;
       end
       default: begin
         entry.actual_taken = 1'b1;
@@ -391,10 +411,15 @@ class efe_core;
                          slot.record.compressed, slot.record.frontend.history_pointer,
                          want.branch_kind.name(), pointer));
     end
-    if ((want.branch_kind == KIND_JUMP || want.branch_kind == KIND_CALL ||
+    // A JALR call is indirect, so the prediction may not know it
+    if (((entry.control.direct && want.branch_kind inside {KIND_JUMP, KIND_CALL}) ||
          want.branch_kind == KIND_RETURN) && !slot.record.predicted_taken) begin
       efe_fail($sformatf("PC 0x%016h: %s sent predicted not taken", slot.pc,
                          want.branch_kind.name()));
+    end
+    if (slot.record.predicted_target[0]) begin
+      efe_fail($sformatf("PC 0x%016h: %s with the odd predicted target 0x%016h", slot.pc,
+                         want.branch_kind.name(), slot.record.predicted_target));
     end
     if (!slot.record.predicted_taken &&
         slot.record.predicted_target != slot.pc + (want.compressed ? 64'd2 : 64'd4)) begin
@@ -429,6 +454,7 @@ class efe_core;
     if (!have_expected) begin
       efe_fail($sformatf("micro-op at 0x%016h delivered before the first flush", slot.pc));
     end else if (fault_stop) begin
+      after_fault_uops++;
       efe_fail($sformatf("micro-op at 0x%016h delivered after a fetch fault", slot.pc));
     end else if (slot.pc != expected_next) begin
       efe_fail($sformatf("micro-op at 0x%016h off the predicted path, expected 0x%016h after %s",
@@ -475,6 +501,22 @@ class efe_core;
                           fault || efe_predicted_next(slot) != record.next_pc);
     end else begin
       wrong_path++;
+    end
+
+    if (watch_next_pending) begin
+      watch_next_pending = 1'b0;
+      watch_next         = slot.pc;
+    end
+    if (entry.correct && slot.pc == watch_pc) begin
+      if (watch_records == 0) begin
+        watch_first        = slot;
+        watch_next_pending = 1'b1;
+      end
+      watch_records++;
+      if (slot.branch && slot.record.predicted_taken &&
+          slot.record.predicted_target == watch_target) begin
+        watch_hits++;
+      end
     end
 
     expected_next   = efe_predicted_next(slot);
@@ -538,9 +580,10 @@ class efe_core;
   function void apply_redirect(int position, pc_t pc, bit inclusive);
     efe_entry entry = window[position];
     while (window.size() > position + (inclusive ? 0 : 1)) void'(window.pop_back());
-    have_expected = 1'b1;
-    expected_next = pc;
-    fault_stop    = 1'b0;
+    have_expected      = 1'b1;
+    expected_next      = pc;
+    fault_stop         = 1'b0;
+    watch_next_pending = 1'b0;
     if (inclusive) begin
       on_correct_path = entry.correct;
       if (entry.correct) expected_index = entry.index;
@@ -724,7 +767,7 @@ class efe_core;
     // Trap or interrupt at the head
     if (window.size() != 0) begin
       head = window[0];
-      if (head.correct && head.record.trap && head.cycle < efe_cycle) begin
+      if (head.correct && head.record.trap && head.cycle < efe_cycle && !hold_traps) begin
         if (head.record.interrupt) interrupts++;
         else trap_flushes++;
         commit_index    = head.index + 1;
@@ -749,15 +792,16 @@ class efe_core;
 
   function void apply_flush(flush_t flush);
     window.delete();
-    have_expected     = 1'b1;
-    expected_next     = flush.pc;
-    expected_index    = commit_index;
-    on_correct_path   = 1'b1;
-    fault_stop        = 1'b0;
-    fetch_privilege   = flush.privilege;
-    killed_last_cycle = 1'b1;
-    have_last         = have_committed;
-    last_ftq          = last_committed_ftq;
+    have_expected      = 1'b1;
+    expected_next      = flush.pc;
+    expected_index     = commit_index;
+    on_correct_path    = 1'b1;
+    fault_stop         = 1'b0;
+    watch_next_pending = 1'b0;
+    fetch_privilege    = flush.privilege;
+    killed_last_cycle  = 1'b1;
+    have_last          = have_committed;
+    last_ftq           = last_committed_ftq;
     if (flush.invalidate) begin
       invalidates++;
       memory.forget_windows();
