@@ -19,6 +19,7 @@ localparam logic [CSR_ADDRESS_W-1:0] CSR_BUILD_UOPS         = 12'h158;
 localparam logic [5:0] CONTROL_ALL        = 6'h3F;
 localparam logic [5:0] CONTROL_UOP_CACHE  = 6'h01;
 localparam logic [5:0] CONTROL_NEXT_BLOCK = 6'h02;
+localparam logic [5:0] CONTROL_INDIRECT   = 6'h10;
 
 class efe_csr_driver;
   csr_request_t                      queued[$];

@@ -114,6 +114,10 @@ class efe_assembler;
     half(16'h0001);
   endfunction
 
+  function void c_jalr(logic [4:0] rs1);
+    half({4'b1001, rs1, 5'd0, 2'b10});
+  endfunction
+
   function void bne(logic [4:0] rs1, logic [4:0] rs2, pc_t target);
     logic [12:0] offset;
     offset = 13'(target - at);
@@ -142,6 +146,7 @@ localparam logic [4:0] REG_A0  = 5'd10;
 localparam logic [4:0] REG_A1  = 5'd11;
 localparam logic [4:0] REG_A2  = 5'd12;
 localparam logic [4:0] REG_A3  = 5'd13;
+localparam logic [4:0] REG_S6  = 5'd22;
 
 localparam int TRIP_UPPER = 16;
 

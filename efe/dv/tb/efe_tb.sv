@@ -81,6 +81,7 @@ module efe_tb;
   longint unsigned reset_cycles_left;
 
   `include "efe_tb_tests.svh"
+  `include "efe_tb_transfer_tests.svh"
 
   // ==========================================================================
   // Reset

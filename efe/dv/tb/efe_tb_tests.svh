@@ -349,6 +349,8 @@ task automatic run_test();
     "measure": measure();
     "interrupt", "noncanonical", "remap": built_loop(test_name);
     "accuracy": accuracy();
+    "indirect_call": indirect_call();
+    "fault_stop": fault_stop();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -1,0 +1,287 @@
+// ============================================================================
+// efe_tb_transfer_tests.svh : indirect calls and fetch-fault stops
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Common steps
+// ----------------------------------------------------------------------------
+localparam logic [11:0] CSR_MTVEC      = 12'h305;
+localparam pc_t         IDLE_LOOP      = 64'h1_F7F0;
+localparam pc_t         CALL_PROLOGUES = 64'h1_F800;
+
+bit              directed_stopped;
+longint unsigned directed_failed_at;
+
+// Cycles under the failure limit, the cycle limit and the watchdog. A stop
+// also skips every later phase.
+task automatic run_cycles(int unsigned cycles);
+  repeat (cycles) begin
+    if (directed_stopped) return;
+    @(posedge clk_i);
+    if (efe_failures >= FAILURES_SHOWN && !keep_going) begin
+      if (directed_failed_at == 0) directed_failed_at = efe_cycle;
+      if (efe_cycle > directed_failed_at + 20) directed_stopped = 1'b1;
+    end
+    if (efe_cycle >= cycle_limit) begin
+      efe_fail($sformatf("test %s did not end within %0d cycles", test_name, cycle_limit));
+      directed_stopped = 1'b1;
+    end
+    if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
+      efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
+      directed_stopped = 1'b1;
+    end
+  end
+endtask
+
+function automatic void start_model(pc_t pc, pc_t handler);
+  void'(efe_iss_reset(longint'(pc), 3));
+  efe_iss_set_csr(int'(CSR_MTVEC), longint'(handler));
+  core.restart_program();
+endfunction
+
+// Machine-mode flush that the core sends in its next cycle
+task automatic flush_to(pc_t pc, pc_t handler);
+  start_model(pc, handler);
+  core.flush_requested          = 1'b1;
+  core.flush_request            = '0;
+  core.flush_request.valid      = 1'b1;
+  core.flush_request.pc         = pc;
+  core.flush_request.privilege  = PRIVILEGE_MACHINE;
+  core.flush_request.invalidate = 1'b0;
+endtask
+
+task automatic write_control(logic [5:0] control);
+  csr.write(CSR_CONTROL, 64'(control));
+  while (!csr.idle()) @(posedge clk_i);
+  wait_cycles(2);
+endtask
+
+function automatic void load_constant(logic [4:0] rd, pc_t value);
+  int upper;
+  upper = int'((value + 64'h800) >> 12);
+  assembler.lui(rd, upper);
+  assembler.addi(rd, rd, int'(value - (pc_t'(upper) << 12)));
+endfunction
+
+// Quiet core whose wrong-path transfers resolve as predicted
+function automatic void directed_knobs();
+  knobs.quiet();
+  knobs.wrong_flip_permille  = 0;
+  knobs.wild_target_permille = 0;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Indirect calls
+// ----------------------------------------------------------------------------
+class efe_call_case;
+  string      name;
+  pc_t        loop;
+  pc_t        callee;
+  logic [4:0] link;
+  int         immediate;
+  bit         compressed;
+  logic [5:0] control;
+endclass
+
+function automatic efe_call_case call_case(string name, pc_t loop, logic [4:0] link,
+                                           int immediate, bit compressed, logic [5:0] control);
+  efe_call_case call = new();
+  call.name       = name;
+  call.loop       = loop;
+  call.callee     = loop + 64'h200;
+  call.link       = link;
+  call.immediate  = immediate;
+  call.compressed = compressed;
+  call.control    = control;
+  return call;
+endfunction
+
+// Entry that loads the call's base register, then the loop: five additions,
+// the call, three additions and the back jump. The callee is five additions
+// and a return through the same link register. Returns the call's PC.
+function automatic pc_t build_call_loop(pc_t entry, efe_call_case call);
+  pc_t call_pc;
+  assembler.at = entry;
+  load_constant(REG_S6, call.callee - pc_t'(call.immediate));
+  assembler.jal(5'd0, call.loop);
+
+  assembler.at = call.loop;
+  repeat (5) assembler.addi(REG_A0, REG_A0, 1);
+  call_pc = assembler.at;
+  if (call.compressed) assembler.c_jalr(REG_S6);
+  else assembler.jalr(call.link, REG_S6, call.immediate);
+  repeat (3) assembler.addi(REG_A1, REG_A1, 1);
+  assembler.jal(5'd0, call.loop);
+
+  assembler.at = call.callee;
+  repeat (5) assembler.addi(REG_A2, REG_A2, 1);
+  assembler.jalr(5'd0, call.link, 0);
+  return call_pc;
+endfunction
+
+// The first record of a call that the prediction has never seen
+function automatic void check_unknown_call(string name, pc_t call_pc, bit compressed);
+  pc_t fall_through;
+  fall_through = call_pc + (compressed ? 64'd2 : 64'd4);
+  if (core.watch_records == 0) begin
+    efe_fail($sformatf("%s: the call at 0x%016h was never delivered", name, call_pc));
+    return;
+  end
+  if (!core.watch_first.branch || core.watch_first.record.predicted_taken ||
+      core.watch_first.record.predicted_target != fall_through) begin
+    efe_fail($sformatf("%s: unknown call at 0x%016h predicted taken %0b to 0x%016h, expected not taken to 0x%016h",
+                       name, call_pc, core.watch_first.record.predicted_taken,
+                       core.watch_first.record.predicted_target, fall_through));
+  end
+  if (core.watch_next != '0 && core.watch_next != fall_through) begin
+    efe_fail($sformatf("%s: micro-op at 0x%016h delivered after the unknown call, expected 0x%016h",
+                       name, core.watch_next, fall_through));
+  end
+endfunction
+
+// Records of one trained call after the warm-up, which must nearly all
+// predict the callee, with nearly no core redirect at the call
+task automatic call_phase(efe_call_case call, int index, int warm, int cycles);
+  pc_t             entry;
+  pc_t             call_pc;
+  longint unsigned records;
+  longint unsigned hits;
+  longint unsigned redirects;
+  real             share;
+
+  if (directed_stopped) return;
+  entry   = CALL_PROLOGUES + 64'(16 * index);
+  call_pc = build_call_loop(entry, call);
+  write_control(call.control);
+  core.watch(call_pc, call.callee);
+  flush_to(entry, entry);
+
+  run_cycles(warm);
+  check_unknown_call(call.name, call_pc, call.compressed);
+  records   = core.watch_records;
+  hits      = core.watch_hits;
+  redirects = core.watch_mispredicts;
+
+  run_cycles(cycles);
+  if (directed_stopped) return;
+  records   = core.watch_records - records;
+  hits      = core.watch_hits - hits;
+  redirects = core.watch_mispredicts - redirects;
+  share     = (records != 0) ? 100.0 * real'(hits) / real'(records) : 0.0;
+  figure($sformatf("%s, records predicting 0x%0h", call.name, call.callee),
+         $sformatf("%.1f %% of %0d", share, records), "95 %", records >= 20 && share >= 95.0);
+  figure($sformatf("%s, core redirects at the call", call.name),
+         $sformatf("%0d of %0d", redirects, records), "5 %",
+         records >= 20 && 20 * redirects <= records);
+endtask
+
+// Straight additions from 0x20000 to 0x21000 that load the base register at
+// 0x200F0 and call at 0x20100 with an odd immediate, resolving to 0x20800
+localparam pc_t STRAIGHT_START  = 64'h2_00F0;
+localparam pc_t STRAIGHT_CALL   = 64'h2_0100;
+localparam pc_t STRAIGHT_TARGET = 64'h2_0800;
+localparam int  STRAIGHT_OFFSET = -27;
+
+task automatic unknown_call_phase(int cycles);
+  if (directed_stopped) return;
+  assembler.at = 64'h2_0000;
+  while (assembler.at < 64'h2_1000) begin
+    if (assembler.at == STRAIGHT_START) begin
+      load_constant(REG_S6, STRAIGHT_TARGET - pc_t'(STRAIGHT_OFFSET));
+    end else if (assembler.at == STRAIGHT_CALL) begin
+      assembler.jalr(REG_RA, REG_S6, STRAIGHT_OFFSET);
+    end else begin
+      assembler.addi(REG_A0, REG_A0, 1);
+    end
+  end
+  assembler.jal(5'd0, STRAIGHT_START);
+  write_control(CONTROL_ALL);
+  core.watch(STRAIGHT_CALL, STRAIGHT_TARGET);
+  flush_to(STRAIGHT_START, STRAIGHT_START);
+  run_cycles(cycles);
+  check_unknown_call("unknown JALR call", STRAIGHT_CALL, 1'b0);
+endtask
+
+localparam logic [5:0] NO_INDIRECT = CONTROL_ALL & ~CONTROL_INDIRECT;
+
+// Each phase flushes to its own loop, away from the idle loop that the reset
+// flush starts
+task automatic indirect_call();
+  directed_knobs();
+  efe_iss_clear_memory();
+  assembler.at = IDLE_LOOP;
+  assembler.jal(5'd0, IDLE_LOOP);
+  core.text_low     = 64'h1_0000;
+  core.text_high    = 64'h2_2000;
+  core.trace_loaded = 1'b0;
+  start_model(IDLE_LOOP, IDLE_LOOP);
+  program_loaded = 1'b1;
+  release_reset();
+  check_control_reset();
+
+  // The first phase outlasts the clear walk
+  call_phase(call_case("JALR call, immediate 0", 64'h1_0400, REG_RA, 0, 1'b0, CONTROL_ALL), 0,
+             6000, 1500);
+  call_phase(call_case("JALR call, immediate 16, indirect table off", 64'h1_1400, REG_RA, 16,
+                       1'b0, NO_INDIRECT), 1, 1000, 1500);
+  call_phase(call_case("C.JALR call", 64'h1_2400, REG_RA, 0, 1'b1, CONTROL_ALL), 2, 1000, 1500);
+  call_phase(call_case("C.JALR call, indirect table off", 64'h1_3400, REG_RA, 0, 1'b1,
+                       NO_INDIRECT), 3, 1000, 1500);
+  unknown_call_phase(400);
+  call_phase(call_case("JALR call through t0, immediate -27", 64'h1_4400, REG_T0, -27, 1'b0,
+                       CONTROL_ALL), 4, 1000, 1500);
+endtask
+
+// ----------------------------------------------------------------------------
+// Fetch fault predicted into cached code
+// ----------------------------------------------------------------------------
+// The faulting start differs from the loop's in bit 25 only, which neither
+// the block target buffer's tag nor the next-block predictor's tag holds, so
+// the faulting block is predicted to continue at the loop body. The core
+// holds the trap for the round, then flushes to the handler, which is the
+// loop itself.
+localparam pc_t FAULT_LOOP   = 64'h1_0000;
+localparam pc_t FAULT_BODY   = 64'h1_0800;
+localparam pc_t FAULT_START  = 64'h201_0000;
+localparam int  FAULT_ROUNDS = 8;
+
+task automatic fault_stop();
+  longint unsigned faults;
+  longint unsigned after;
+
+  directed_knobs();
+  efe_iss_clear_memory();
+  void'(efe_iss_add_region(64'h0, 64'h10_0000));
+  assembler.at = FAULT_LOOP;
+  assembler.jal(5'd0, FAULT_BODY);
+  assembler.at = FAULT_BODY;
+  repeat (64) assembler.addi(REG_A0, REG_A0, 1);
+  assembler.jal(5'd0, FAULT_LOOP);
+  core.text_low     = 64'h1_0000;
+  core.text_high    = 64'h2_0000;
+  core.trace_loaded = 1'b0;
+  start_model(FAULT_LOOP, FAULT_LOOP);
+  program_loaded = 1'b1;
+  release_reset();
+  check_control_reset();
+  run_cycles(9000);
+
+  for (int round = 0; round < FAULT_ROUNDS && !directed_stopped; round++) begin
+    faults          = core.fault_uops;
+    after           = core.after_fault_uops;
+    core.hold_traps = 1'b1;
+    flush_to(FAULT_START, FAULT_LOOP);
+    run_cycles(40);
+    $display("fault round %0d: %0d fetch-fault micro-ops, %0d micro-ops delivered after them",
+             round, core.fault_uops - faults, core.after_fault_uops - after);
+    if (core.fault_uops == faults) begin
+      efe_fail($sformatf("round %0d: no fetch-fault micro-op at 0x%016h", round, FAULT_START));
+    end
+    core.hold_traps = 1'b0;
+    run_cycles(500);
+  end
+  if (!directed_stopped && core.trap_flushes < FAULT_ROUNDS) begin
+    efe_fail($sformatf("%0d fetch-fault traps flushed, expected %0d", core.trap_flushes,
+                       FAULT_ROUNDS));
+  end
+endtask
