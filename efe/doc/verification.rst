@@ -103,9 +103,10 @@ Fields                         the whole ``uop_t`` equals the reference decoder'
                                exception value included; a fetch-fault micro-op is zero except
                                ``compressed`` and ``offset``
 Branch record                  ``branch`` set exactly for control transfers; record PC, kind,
-                               compressed and history pointer; taken for jumps, calls and
-                               returns; fall-through target when not taken; the real target of
-                               a taken direct transfer; underflow only on returns
+                               compressed and history pointer; taken for JAL jumps and calls
+                               and for returns; fall-through target when not taken; the real
+                               target of a taken direct transfer; no odd predicted target;
+                               underflow only on returns
 Correct path                   PC and bits of every correct-path micro-op equal the model's
 Commit                         committed steps are consecutive, and their PCs and bits equal the
                                reference simulator's commit trace; the program ends with exit
@@ -150,6 +151,8 @@ Test               Stimulus
 ``accuracy``       loops of trip count 4 and 16 inside an outer loop, and a recursion
                    32 calls deep, after training; the loop exits and the returns must
                    be predicted (at most 0.02 mispredicts per run)
+``indirect_call``  indirect calls with one callee each, in built loops (section 3.1)
+``fault_stop``     a fetch fault predicted into cached code (section 3.2)
 ================== =========================================================================
 
 The compiled programs include one that rewrites three of its instructions
@@ -171,6 +174,49 @@ result line fails it.
 Long runs of every random program under three seeds, with their storm and
 reset variants, storms over the compiled programs and more interrupt seeds,
 are in ``dv/tests/regress.list`` and run with make regress.
+
+3.1 Indirect calls
+------------------
+
+The ``indirect_call`` test runs five loops in turn, each with one call and
+one callee, with rename always ready, every fetch answered in its request
+cycle and wrong-path transfers resolved as predicted. The table lists the
+calls.
+
+=========================== ============= =========================
+Call                        Immediate     Indirect-target table
+=========================== ============= =========================
+``jalr ra``                 0             enabled
+``jalr ra``                 16            disabled
+``c.jalr``                  (none)        enabled
+``c.jalr``                  (none)        disabled
+``jalr t0``                 -27           enabled
+=========================== ============= =========================
+
+The first record of each call, which the prediction has not seen, must be
+predicted not taken with the fall-through as its target, and the next
+micro-op delivered before the core redirects must be the fall-through.
+Each loop then runs 1,000
+cycles (6,000 for the first, which outlasts the clear walk) and is measured
+for 1,500 more. At least 95 % of the call's correct-path records must
+predict the callee, and at most 5 % may be redirected by the core. Between
+the fourth and fifth loop, straight-line code from 0x20000 to 0x21000 is
+flushed to at 0x200F0 and reaches ``jalr ra, -27(s6)`` at 0x20100, whose
+first record is checked in the same way.
+
+3.2 Fetch fault predicted into cached code
+------------------------------------------
+
+The ``fault_stop`` test declares memory from 0 to 0x10_0000 only and runs a
+loop of a jump from 0x10000 to 0x10800 and 64 additions that jump back, for
+9,000 cycles, so that its blocks are trained and held in the micro-op
+cache. Each of eight rounds then flushes in machine mode to 0x201_0000,
+which the memory side faults with an access fault. That start differs from
+0x10000 in bit 25 only, which no predictor tag holds, so its block is
+predicted to continue at 0x10800. The core holds the fault's trap for 40
+cycles, during which nothing may be delivered after the fault micro-op,
+and then flushes to the trap handler, which is the loop. The loop runs 500
+cycles before the next round.
 
 4. Target measurements
 ======================
