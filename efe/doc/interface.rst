@@ -564,7 +564,12 @@ Address Name                      Access Contents
 
 The fields of ``CONTROL`` are listed in the table below. A disabled
 predictor predicts nothing and trains nothing. A disabled micro-op cache
-neither hits nor fills.
+neither hits nor fills. From the cycle after the write that clears
+``UOP_CACHE_ENABLE``, no line is written, and lines still waiting in the fill
+buffer are dropped at the end of that cycle. Such lines count neither in
+``UOP_CACHE_FILLS``, which counts only lines written into the cache, nor in
+``FILLS_DROPPED``. Lines written before the disable stay valid and can hit
+again once the enable is set.
 
 ====== ======================= ===== =================================
 Bit    Field                   Reset Meaning

@@ -25,6 +25,10 @@ module efe_uop_cache_checker
   input logic           [ UOP_CACHE_WAYS-1:0]                     way_match,
   input logic                                                     issue,
   input logic                                                     fill_write,
+  input logic                                                     push_line,
+  input logic           [ UOP_CACHE_WAYS-1:0]                     tag_write,
+  input logic                                                     data_enable,
+  input logic                                                     data_write,
   input logic                                                     tag_read,
   input logic           [UOP_CACHE_SET_W-1:0]                     tag_read_set,
   input logic           [UOP_CACHE_SET_W-1:0]                     tag_write_set,
@@ -72,8 +76,24 @@ module efe_uop_cache_checker
   else $error("hit while the micro-op cache is disabled");
 
   no_fill_disabled :
-  assert property (fill_write |-> csr_config_i.uop_cache)
+  assert property (fill_write || (tag_write != '0) || (data_enable && data_write) |->
+                   csr_config_i.uop_cache)
   else $error("fill while the micro-op cache is disabled");
+
+  no_line_made_disabled :
+  assert property (!csr_config_i.uop_cache |-> !push_line && !cache_events_o.fill_dropped)
+  else $error("line made while the micro-op cache is disabled");
+
+  disable_drops_fills :
+  assert property (!csr_config_i.uop_cache |=> fill_count_q == '0)
+  else $error("line kept in the fill buffer across a disabled cycle");
+
+  // UOP_CACHE_FILLS counts exactly the lines written into both arrays
+  fill_counted_once :
+  assert property (cache_events_o.uop_cache_fill == fill_write &&
+                   fill_write == (tag_write != '0) &&
+                   (tag_write != '0) == (data_enable && data_write))
+  else $error("fill count differs from the lines written");
 
   no_hit_flagged :
   assert property (live_hit |-> !l1_address_q.noncanonical)

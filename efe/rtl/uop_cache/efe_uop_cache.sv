@@ -392,10 +392,11 @@ module efe_uop_cache
   assign tag_read_set = l0_lookup ? l0_address.address[WINDOW_SHIFT+:SET_W] : fill_head.set;
 
   // A write waits for a cycle with no data read and no tag read of its set,
-  // and stays out of the set of a latched hit whose data is not yet read
+  // and stays out of the set of a latched hit whose data is not yet read.
+  // Lines still buffered when the cache is disabled are dropped unwritten.
   assign fill_blocked = issue | (tag_read & (tag_read_set == fill_head.set))
                       | (l1_lookup & hit & ~l1_issued_q & (l1_set == fill_head.set));
-  assign fill_write = fill_ready_q & ~fill_blocked & ~invalidate_i;
+  assign fill_write = enabled & fill_ready_q & ~fill_blocked & ~invalidate_i;
 
   assign tag_write_set = fill_head.set;
   assign tag_write_data = fill_head.tag;
@@ -588,7 +589,7 @@ module efe_uop_cache
       end
 
       // Fill buffer
-      if (invalidate_i) begin
+      if (invalidate_i || !enabled) begin
         fill_count_q   <= '0;
         fill_head_q    <= 1'b0;
         fill_compare_q <= 1'b0;
