@@ -155,10 +155,13 @@ the block's last admitted offset are dropped. Each start depends on its
 neighbour alone, so the chain is one gate level per half-word.
 
 Moving a start is reported to the FTQ on ``fetch_ftq_straddle_valid_o`` in
-the next cycle, so that the FTQ records the real start. A block whose moved
-start lies past its last admitted offset (a taken slot inside the straddling
-instruction) gives one chunk with no valid slot, ``last`` set and
-``end_address`` equal to its start.
+the next cycle, so that the FTQ records the real start. A block's start can
+lie past its last admitted offset only when it starts at offset 1 and ends
+taken at offset 0, that is when its taken slot lies inside an instruction
+that straddled in from the block before. The fetch unit moved such a start
+itself, or the stream path moved it before the block was handed over. The
+block gives one chunk with no valid slot, ``last`` set and ``end_address``
+equal to its start.
 
 6. Straddling instructions
 ==========================
@@ -286,8 +289,9 @@ the request handshake and epoch, the buffer occupancy, the cancel after
 every kill, that every window taken at F2 has the current epoch and belongs
 to the oldest block taken and not yet passed, the owner of every extra read
 consumed for a straddle, that every block end lands and that F2 waits for
-it, the hold and kill behaviour of both
-chunk registers, packed slots, and the zero fetch-fault micro-op. They are
+it, the start of every block past its last admitted offset and its empty
+chunk, the hold and kill behaviour of both chunk registers, packed slots,
+and the zero fetch-fault micro-op. They are
 bound with ``bind efe_fetch efe_fetch_checker u_fetch_checker (.*)`` and
 ``bind efe_decode efe_decode_checker u_decode_checker (.*)``.
 

@@ -30,6 +30,9 @@ module efe_fetch_checker
   input logic                                      stopped_q,
   input boundary_pass_t                            pass_f2,
   input logic                                      pass_load_f2,
+  input offset_t                                   current_end_offset_f2,
+  input logic                                      current_ends_taken_f2,
+  input offset_t                                   start_offset_f2,
   input logic                                      moved_f2,
   input logic                                      pop_following,
   input window_tag_t                               current_tag,
@@ -58,9 +61,14 @@ module efe_fetch_checker
   assert property (stopped_q |-> !fetch_ftq_ready_o && !request_load)
   else $error("fetch goes on after a fault");
 
+  // A start past the last admitted offset is a start moved past a taken
+  // slot at offset 0, inside an instruction straddling in from the block
+  // before
   handout_start_admitted :
-  assert property (ftq_fetch_block_i.valid && !ftq_fetch_block_i.end_pending && fetch_ftq_ready_o |->
-                   ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] <= ftq_fetch_block_i.end_offset)
+  assert property (ftq_fetch_block_i.valid && !ftq_fetch_block_i.end_pending && fetch_ftq_ready_o &&
+                   (ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] > ftq_fetch_block_i.end_offset)
+                   |-> ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] == offset_t'(1) &&
+                   ftq_fetch_block_i.end_offset == '0 && ftq_fetch_block_i.ends_taken)
   else $error("block handed over with its start past its last admitted offset");
 
   // Every end names a block taken early and still waiting for it
@@ -201,6 +209,23 @@ module efe_fetch_checker
   else $error("fetch not stopped after a fault");
 
   // ==========================================================================
+  // Empty blocks
+  // ==========================================================================
+  // A pass has no start exactly when its start lies past the block's last
+  // admitted offset, which only a start moved past a taken slot at offset 0
+  // gives.
+  empty_pass_past_end :
+  assert property (pass_load_f2 |->
+                   (pass_f2.mask == '0) == (start_offset_f2 > current_end_offset_f2))
+  else $error("pass without a start that its block admits, or a start dropped");
+
+  empty_pass_moved :
+  assert property (pass_load_f2 && pass_f2.mask == '0 |->
+                   start_offset_f2 == offset_t'(1) && current_end_offset_f2 == '0 &&
+                   current_ends_taken_f2 && pass_f2.fault == FAULT_NONE)
+  else $error("empty pass of a block whose start was not moved past a taken slot at offset 0");
+
+  // ==========================================================================
   // Aligned chunks
   // ==========================================================================
   chunk_held :
@@ -244,6 +269,53 @@ module efe_fetch_checker
   assert property (fetch_decode_chunk_o.valid && open_q |->
                    fetch_decode_chunk_o.pointer == open_pointer_q)
   else $error("chunk of another block inside an unfinished block");
+
+  // Every empty pass leaves as one chunk with no slot and last set, which
+  // ends at the block's start
+  localparam int unsigned EMPTY_DEPTH = 4;
+
+  ftq_pointer_t empty_pointer_q[EMPTY_DEPTH];
+  vpc_t         empty_end_q    [EMPTY_DEPTH];
+  int unsigned  empty_head_q;
+  int unsigned  empty_count_q;
+  logic         empty_pass;
+  logic         empty_chunk;
+
+  assign empty_pass = pass_load_f2 && (pass_f2.mask == '0);
+  assign empty_chunk = fetch_decode_chunk_o.valid && !queue_build_hold_i && !kill &&
+                       (fetch_decode_chunk_o.slot_valid == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_head_q  <= 0;
+      empty_count_q <= 0;
+    end else if (kill) begin
+      empty_head_q  <= 0;
+      empty_count_q <= 0;
+    end else begin
+      if (empty_pass) begin
+        empty_pointer_q[(empty_head_q+empty_count_q)%EMPTY_DEPTH] <= pass_f2.pointer;
+        empty_end_q[(empty_head_q+empty_count_q)%EMPTY_DEPTH] <= window_position(
+          pass_f2.window, pass_f2.window_next, half_count_t'(pass_f2.start_offset)
+        );
+      end
+      if (empty_chunk && empty_count_q != 0) begin
+        empty_head_q <= (empty_head_q + 1) % EMPTY_DEPTH;
+      end
+      empty_count_q <= empty_count_q + int'(empty_pass) - int'(empty_chunk && empty_count_q != 0);
+    end
+  end
+
+  empty_bounded :
+  assert property (empty_count_q <= 2)
+  else $error("empty passes do not leave F3");
+
+  empty_chunk_outcome :
+  assert property (empty_chunk |->
+                   empty_count_q != 0 && fetch_decode_chunk_o.pointer == empty_pointer_q[empty_head_q]
+                   && fetch_decode_chunk_o.last && fetch_decode_chunk_o.fault == FAULT_NONE &&
+                   fetch_decode_chunk_o.end_address == empty_end_q[empty_head_q])
+  else $error("empty chunk without last, at another end or of a block that is not empty");
 
   // ==========================================================================
   // Prefetch hints
