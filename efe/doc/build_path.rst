@@ -32,8 +32,10 @@ F4    5     compressed expansion and decode of every slot                  micro
 
 The micro-op chunk is at the check stage in cycle 6, so the first micro-op
 of a redirect that misses the micro-op cache reaches the output in cycle 7.
-When the first instruction straddles two windows, F2 waits one cycle for the
-second window and the figure is 8. Section 11 gives the measured values.
+A straddling last instruction does not delay the instructions before it
+(section 5). When the first instruction itself straddles two windows, F2
+waits one cycle for the second window and the figure is 8. Section 11 gives
+the measured values.
 
 2. Ports
 ========
@@ -75,7 +77,9 @@ Port                       Dir   Type                 Meaning
 ========================== ===== ==================== ===============================================
 
 A chunk holds the micro-ops of one block, slots filled from 0. Every chunk
-before a block's last is full. A chunk on ``decode_queue_chunk_o`` is taken
+before a block's last is full, except a chunk that ends before a straddling
+last instruction held at F2 (section 5). That instruction then follows alone
+as the block's last chunk. A chunk on ``decode_queue_chunk_o`` is taken
 in a cycle with ``queue_build_hold_i`` low and stays unchanged while the hold
 is high, so the hold must come from a flop of the queue.
 
@@ -144,8 +148,7 @@ bytes that its own answer will replace.
 
 F2 reads the entry at the head of the buffer and the one after it. An extra
 read at the head is freed once answered. A block's own entry is processed
-when it is answered and, if its last instruction straddles, when the entry
-after it is answered too.
+as soon as it is answered and the block's end is known.
 
 The first start is the block's start offset, or offset 1 when the block is
 sequential and the block before it straddled into its window without ending
@@ -153,6 +156,17 @@ taken. A half-word after the first start begins an instruction unless the
 half-word before it begins a 32-bit instruction (low bits 11). Starts past
 the block's last admitted offset are dropped. Each start depends on its
 neighbour alone, so the chain is one gate level per half-word.
+
+When the block's last instruction straddles and the entry after it is not
+yet answered, F2 splits the block. The starts before the straddling
+instruction pass at once, in a pass whose last chunk does not have ``last``
+set, and the entry stays at the head with the straddling instruction held.
+The held instruction passes alone as soon as the entry after it is answered,
+and its chunk ends the block. Only a block whose one start is the straddling
+instruction waits for the next window, so a straddling last instruction
+never delays the first micro-op of a block. The split takes no extra F2
+cycle, because the whole window could not pass before the next window was
+answered.
 
 Moving a start is reported to the FTQ on ``fetch_ftq_straddle_valid_o`` in
 the next cycle, so that the FTQ records the real start. A block's start can
@@ -289,9 +303,11 @@ the request handshake and epoch, the buffer occupancy, the cancel after
 every kill, that every window taken at F2 has the current epoch and belongs
 to the oldest block taken and not yet passed, the owner of every extra read
 consumed for a straddle, that every block end lands and that F2 waits for
-it, the start of every block past its last admitted offset and its empty
-chunk, the hold and kill behaviour of both chunk registers, packed slots,
-and the zero fetch-fault micro-op. They are
+it, that F2 waits for the next window only with a lone straddling
+instruction, the split pass and its held instruction, the start of every
+block past its last admitted offset and its empty chunk, the hold and kill
+behaviour of both chunk registers, packed slots, and the zero fetch-fault
+micro-op. They are
 bound with ``bind efe_fetch efe_fetch_checker u_fetch_checker (.*)`` and
 ``bind efe_decode efe_decode_checker u_decode_checker (.*)``.
 
@@ -309,11 +325,12 @@ Test (target, run from ``efe/``)                    Result                      
                                                     error, no assertion
 same test, latency phase                            kill to first micro-op at the decode        large, small, formal
                                                     output 6 cycles, 7 with a straddling first
-                                                    instruction
+                                                    instruction, 6 with a 16-bit instruction
+                                                    before a straddling last one
 same test, throughput phase (sequential blocks,     cycles equal to the sum over window passes  large, small
 every answer a hit, 4,000 cycles)                   of their instructions divided by W, rounded
-                                                    up (4,004 in 4,000)
-same test, throughput phase                         2,988 such cycles in 4,000, below target    formal
+                                                    up (4,005 in 4,000 large, 4,004 small)
+same test, throughput phase                         3,076 such cycles in 4,000, below target    formal
                                                     (section 13)
 =================================================== =========================================== ==========================
 

@@ -30,9 +30,15 @@ module efe_fetch_checker
   input logic                                      stopped_q,
   input boundary_pass_t                            pass_f2,
   input logic                                      pass_load_f2,
+  input logic                                      current_ready_f2,
+  input logic                                      following_ready_f2,
+  input logic                                      current_end_known_f2,
   input offset_t                                   current_end_offset_f2,
   input logic                                      current_ends_taken_f2,
   input offset_t                                   start_offset_f2,
+  input logic                                      straddle_f2,
+  input logic                                      split_f2,
+  input logic                                      held_q,
   input logic                                      moved_f2,
   input logic                                      pop_following,
   input window_tag_t                               current_tag,
@@ -152,8 +158,10 @@ module efe_fetch_checker
   int unsigned  taken_head_q;
   int unsigned  taken_count_q;
   logic         block_taken;
+  logic         block_passed;
 
-  assign block_taken = ftq_fetch_block_i.valid && fetch_ftq_ready_o;
+  assign block_taken  = ftq_fetch_block_i.valid && fetch_ftq_ready_o;
+  assign block_passed = pass_load_f2 && !split_f2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,10 +174,10 @@ module efe_fetch_checker
       if (block_taken) begin
         taken_pointer_q[(taken_head_q+taken_count_q)%ORDER_DEPTH] <= ftq_fetch_block_i.pointer;
       end
-      if (pass_load_f2) begin
+      if (block_passed) begin
         taken_head_q <= (taken_head_q + 1) % ORDER_DEPTH;
       end
-      taken_count_q <= taken_count_q + int'(block_taken) - int'(pass_load_f2);
+      taken_count_q <= taken_count_q + int'(block_taken) - int'(block_passed);
     end
   end
 
@@ -209,6 +217,32 @@ module efe_fetch_checker
   else $error("fetch not stopped after a fault");
 
   // ==========================================================================
+  // Straddling last instruction
+  // ==========================================================================
+  // Only a block whose one remaining start is a straddling instruction waits
+  // for the window after it.
+  no_wait_before_straddle :
+  assert property (current_ready_f2 && !current_tag.extra && current_end_known_f2 && !stopped_q &&
+                   !kill && !pass_f2.valid |->
+                   straddle_f2 && !following_ready_f2 && start_offset_f2 == offset_t'(LAST_HALF))
+  else $error("F2 waits for the next window with instructions before the straddling one");
+
+  split_leaves_straddle :
+  assert property (pass_load_f2 && pass_f2.continues |->
+                   split_f2 && pass_f2.mask != '0 && !pass_f2.mask[LAST_HALF] &&
+                   pass_f2.fault == FAULT_NONE)
+  else $error("split pass does not end before the straddling instruction");
+
+  split_holds_straddle :
+  assert property (pass_load_f2 && split_f2 |=> held_q)
+  else $error("straddling instruction not held after a split pass");
+
+  held_pass_straddle_only :
+  assert property (pass_load_f2 && held_q |->
+                   pass_f2.mask == (WINDOW_HALVES'(1) << LAST_HALF) && !pass_f2.continues)
+  else $error("held pass does not hold the straddling instruction alone");
+
+  // ==========================================================================
   // Empty blocks
   // ==========================================================================
   // A pass has no start exactly when its start lies past the block's last
@@ -240,9 +274,14 @@ module efe_fetch_checker
                    ((fetch_decode_chunk_o.slot_valid + 1'b1) & fetch_decode_chunk_o.slot_valid) == '0)
   else $error("aligned slots not filled from slot 0");
 
+  // A chunk before a block's last is full unless it ends before a held
+  // straddling instruction, which then follows alone in the block's last
+  // chunk
   chunk_full_before_last :
-  assert property (fetch_decode_chunk_o.valid && !fetch_decode_chunk_o.last |->
-                   &fetch_decode_chunk_o.slot_valid)
+  assert property (fetch_decode_chunk_o.valid && !fetch_decode_chunk_o.last &&
+                   !(&fetch_decode_chunk_o.slot_valid) |->
+                   fetch_decode_chunk_o.end_address.address[WINDOW_SHIFT-1:1] ==
+                   offset_t'(LAST_HALF))
   else $error("chunk before a block's last is not full");
 
   chunk_fault_last :
@@ -269,6 +308,26 @@ module efe_fetch_checker
   assert property (fetch_decode_chunk_o.valid && open_q |->
                    fetch_decode_chunk_o.pointer == open_pointer_q)
   else $error("chunk of another block inside an unfinished block");
+
+  // Chunk after one that stopped before a straddling instruction
+  logic straddle_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      straddle_owed_q <= 1'b0;
+    end else if (kill) begin
+      straddle_owed_q <= 1'b0;
+    end else if (fetch_decode_chunk_o.valid && !queue_build_hold_i) begin
+      straddle_owed_q <= !fetch_decode_chunk_o.last && !(&fetch_decode_chunk_o.slot_valid);
+    end
+  end
+
+  chunk_straddle_follows :
+  assert property (fetch_decode_chunk_o.valid && straddle_owed_q |->
+                   fetch_decode_chunk_o.slot_valid == WIDTH'(1) && fetch_decode_chunk_o.last &&
+                   fetch_decode_chunk_o.offset[0] == offset_t'(LAST_HALF) &&
+                   fetch_decode_chunk_o.instruction[0][1:0] == 2'b11)
+  else $error("held straddling instruction does not follow alone");
 
   // Every empty pass leaves as one chunk with no slot and last set, which
   // ends at the block's start

@@ -259,6 +259,8 @@ module efe_fetch
   logic                             current_fault_f2;
   logic                             following_fault_f2;
   logic                             straddle_f2;
+  logic                             split_f2;
+  logic                             held_q;
   logic                             moved_f2;
   logic                             drop_extra_f2;
   logic                             pass_load_f2;
@@ -292,9 +294,18 @@ module efe_fetch
 
   // Start of the block
   // A sequential block whose predecessor straddled into its window starts
-  // one half-word on.
+  // one half-word on. A held straddling instruction is the only start left.
   assign moved_f2 = carry_q & current_tag.sequential;
-  assign start_offset_f2 = moved_f2 ? offset_t'(1) : current_tag.start_offset;
+
+  always_comb begin
+    if (held_q) begin
+      start_offset_f2 = offset_t'(LAST_HALF);
+    end else if (moved_f2) begin
+      start_offset_f2 = offset_t'(1);
+    end else begin
+      start_offset_f2 = current_tag.start_offset;
+    end
+  end
 
   // Halves of the window, zero when it faulted
   always_comb begin
@@ -323,8 +334,15 @@ module efe_fetch
   end
 
   // A faulting window yields its first instruction only
-  assign mask_f2       = current_fault_f2 ? (begin_f2 & admit_f2) : (start_f2 & admit_f2);
-  assign straddle_f2   = ~current_fault_f2 & mask_f2[LAST_HALF] & long_f2[LAST_HALF];
+  assign mask_f2 = current_fault_f2 ? (begin_f2 & admit_f2) : (start_f2 & admit_f2);
+  assign straddle_f2 = ~current_fault_f2 & mask_f2[LAST_HALF] & long_f2[LAST_HALF];
+
+  // Split before a straddling last instruction
+  // While the next window is unanswered, the starts before the straddling
+  // instruction pass alone and the entry stays at the head with that
+  // instruction held. Such starts exist exactly when the block does not
+  // start at the last half-word, which avoids a reduction over the mask.
+  assign split_f2 = straddle_f2 & ~following_ready_f2 & (start_offset_f2 != offset_t'(LAST_HALF));
 
   // Pass
   assign drop_extra_f2 = current_ready_f2 & current_tag.extra & ~kill;
@@ -332,18 +350,20 @@ module efe_fetch
   always_comb begin
     pass_f2 = '0;
     pass_f2.valid        = current_ready_f2 & ~current_tag.extra & current_end_known_f2 &
-                           (~straddle_f2 | following_ready_f2) & ~stopped_q & ~kill;
+                           (~straddle_f2 | following_ready_f2 | split_f2) & ~stopped_q & ~kill;
     pass_f2.pointer = current_tag.pointer;
     pass_f2.window = current_tag.window;
     pass_f2.window_next = window_next_f2;
     pass_f2.halves = current_halves;
     pass_f2.mask = mask_f2;
+    pass_f2.mask[LAST_HALF] = mask_f2[LAST_HALF] & ~split_f2;
+    pass_f2.continues = split_f2;
     pass_f2.start_offset = start_offset_f2;
     if (current_fault_f2 && (mask_f2 != '0)) begin
       pass_f2.fault = fault_q[head_q];
       pass_f2.fault_value = vpc_full(
         window_position(current_tag.window, window_next_f2, half_count_t'(start_offset_f2)));
-    end else if (straddle_f2 && following_fault_f2) begin
+    end else if (straddle_f2 && !split_f2 && following_fault_f2) begin
       pass_f2.fault       = fault_q[next_index];
       pass_f2.fault_value = vpc_full(window_next_f2);
     end
@@ -354,12 +374,15 @@ module efe_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q   <= 1'b0;
+      held_q    <= 1'b0;
       stopped_q <= 1'b0;
     end else if (kill) begin
       carry_q   <= 1'b0;
+      held_q    <= 1'b0;
       stopped_q <= 1'b0;
     end else if (pass_load_f2) begin
-      carry_q   <= straddle_f2 & ~current_ends_taken_f2;
+      carry_q   <= straddle_f2 & ~split_f2 & ~current_ends_taken_f2;
+      held_q    <= split_f2;
       stopped_q <= (pass_f2.fault != FAULT_NONE);
     end
   end
@@ -382,14 +405,16 @@ module efe_fetch
   // ==========================================================================
   // Fetch buffer update
   // ==========================================================================
+  logic          pop_current;
   logic          pop_following;
   buffer_count_t pop_count;
 
-  assign pop_following = pass_load_f2 & straddle_f2 & following_tag.extra;
+  assign pop_current   = (pass_load_f2 & ~split_f2) | drop_extra_f2;
+  assign pop_following = pass_load_f2 & straddle_f2 & ~split_f2 & following_tag.extra;
 
   always_comb begin
     pop_count = '0;
-    if (pass_load_f2 || drop_extra_f2) begin
+    if (pop_current) begin
       pop_count = pop_following ? buffer_count_t'(2) : buffer_count_t'(1);
     end
   end
@@ -424,7 +449,7 @@ module efe_fetch
         answer_q             <= answer_q + 1'b1;
         answered_q[answer_q] <= 1'b1;
       end
-      if (pass_load_f2 || drop_extra_f2) begin
+      if (pop_current) begin
         answered_q[head_q] <= 1'b0;
         head_q             <= head_q + buffer_index_t'(pop_count);
       end

@@ -81,7 +81,7 @@ module efe_fetch_align
     chunk_f3             = '0;
     chunk_f3.valid       = pass_valid_q;
     chunk_f3.pointer     = pass_q.pointer;
-    chunk_f3.last        = done_f3;
+    chunk_f3.last        = done_f3 & ~pass_q.continues;
     chunk_f3.end_address = window_position(pass_q.window, pass_q.window_next, end_half_f3);
     if (done_f3) begin
       chunk_f3.fault       = pass_q.fault;

@@ -44,8 +44,10 @@ package efe_fetch_pkg;
   // --------------------------------------------------------------------------
   // One block over one window. Half WINDOW_HALVES is the first half of the
   // next window, present when the block's last instruction straddles.
+  // continues marks a pass that leaves that instruction for the next pass.
   typedef struct packed {
     logic                     valid;
+    logic                     continues;
     ftq_pointer_t             pointer;
     vpc_t                     window;
     vpc_t                     window_next;

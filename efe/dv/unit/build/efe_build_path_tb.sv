@@ -146,6 +146,7 @@ module efe_build_path_tb;
   int unsigned moved_starts;
   int unsigned faults_checked;
   int unsigned empty_blocks;
+  int unsigned split_chunks;
   int          range_percent;
   int unsigned range_faults;
   int unsigned ideal_cycles;
@@ -256,7 +257,7 @@ module efe_build_path_tb;
     for (int slot = 0; slot <= last_slot; slot++) begin
       if (!chunk.slot_valid[slot]) fail("slots not filled from slot 0");
     end
-    if (!chunk.last && last_slot != WIDTH - 1) fail("chunk before the last is not full");
+    if (!chunk.last && last_slot != WIDTH - 1) split_chunks++;
 
     if (last_slot < 0) begin
       if (expected.size() == 0) begin
@@ -322,6 +323,16 @@ module efe_build_path_tb;
         if (item.block_last) blocks_checked++;
       end else if (item.block_last) begin
         fail($sformatf("block ends inside a chunk at pc %h", item.pc));
+      end
+    end
+
+    // Only a chunk that stops before a held straddling instruction, which
+    // then ends the block alone, may be short before the block's last
+    if (!chunk.last && last_slot != WIDTH - 1) begin
+      if (expected.size() == 0 || expected[0].empty || expected[0].length != 4 ||
+          !expected[0].block_last || expected[0].pointer != chunk.pointer ||
+          (expected[0].pc % WINDOW_BYTES) != WINDOW_BYTES - 2) begin
+        fail("chunk before the last is not full");
       end
     end
   endtask
@@ -573,12 +584,15 @@ module efe_build_path_tb;
   // A kill in cycle 0 with the first block handed over in cycle 1 before its
   // prediction is known, its end in cycle 3 and an answer in the request's
   // cycle gives the first micro-op at the decode output in cycle 6, and in
-  // cycle 7 when it straddles two windows.
-  task automatic measure_latency(bit straddle, output longint latency);
+  // cycle 7 when it straddles two windows. With earlier set the block starts
+  // with a 16-bit instruction before a straddling one.
+  task automatic measure_latency(bit straddle, bit earlier, output longint latency);
     longint start;
     do begin
-      start = MEMORY_BASE + 256 + WINDOW_BYTES * longint'($urandom_range(0, 64)) + WINDOW_BYTES - 2;
-    end while (((read_half(start) & 16'h3) == 16'h3) != straddle);
+      start = MEMORY_BASE + 256 + WINDOW_BYTES * longint'($urandom_range(0, 64)) + WINDOW_BYTES -
+              (earlier ? 4 : 2);
+    end while ((((read_half(start) & 16'h3) == 16'h3) != (straddle && !earlier)) ||
+               (earlier && ((read_half(start + 2) & 16'h3) != 16'h3)));
     ready_percent   = 100;
     hit_percent     = 100;
     hold_percent    = 0;
@@ -604,6 +618,7 @@ module efe_build_path_tb;
   initial begin
     longint latency;
     longint straddle_latency;
+    longint last_straddle_latency;
     int unsigned seed;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -636,12 +651,17 @@ module efe_build_path_tb;
     repeat (2) @(posedge clk);
 
     // Latency after a kill, without and with a straddling first instruction
-    measure_latency(1'b0, latency);
-    measure_latency(1'b1, straddle_latency);
-    $display("kill to first micro-op at the decode output: %0d cycles, %0d when straddling",
-             latency, straddle_latency);
+    measure_latency(1'b0, 1'b0, latency);
+    measure_latency(1'b1, 1'b0, straddle_latency);
+    measure_latency(1'b1, 1'b1, last_straddle_latency);
+    $display("kill to first micro-op at the decode output: %0d cycles, %0d when straddling, %0d before a straddling one",
+             latency, straddle_latency, last_straddle_latency);
     if (latency != 6) fail($sformatf("latency %0d, target 6", latency));
     if (straddle_latency != 7) fail($sformatf("straddle latency %0d, target 7", straddle_latency));
+    if (last_straddle_latency != 6) begin
+      fail($sformatf("latency before a straddling instruction %0d, target 6",
+                     last_straddle_latency));
+    end
 
     // Throughput on sequential blocks with every answer a hit
     // Each window should cost one cycle per W instructions, rounded up.
@@ -678,8 +698,9 @@ module efe_build_path_tb;
 
     $display("build path: %0d cycles, %0d requests, %0d cancels, %0d blocks, %0d chunks, %0d micro-ops",
              cycle, requests, cancels, blocks_checked, chunks_checked, uops_checked);
-    $display("            %0d straddles, %0d moved starts, %0d faults (%0d outside the range), %0d empty blocks, %0d errors",
-             straddles_seen, moved_starts, faults_checked, range_faults, empty_blocks, errors);
+    $display("            %0d straddles, %0d moved starts, %0d faults (%0d outside the range), %0d empty blocks, %0d short chunks before a held straddle, %0d errors",
+             straddles_seen, moved_starts, faults_checked, range_faults, empty_blocks,
+             split_chunks, errors);
     if (errors != 0) $error("build path test failed");
     $finish;
   end
