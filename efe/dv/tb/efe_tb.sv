@@ -82,6 +82,7 @@ module efe_tb;
 
   `include "efe_tb_tests.svh"
   `include "efe_tb_transfer_tests.svh"
+  `include "efe_tb_fetch_tests.svh"
 
   // ==========================================================================
   // Reset

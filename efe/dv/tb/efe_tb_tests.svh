@@ -351,6 +351,9 @@ task automatic run_test();
     "accuracy": accuracy();
     "indirect_call": indirect_call();
     "fault_stop": fault_stop();
+    "straddle_latency": straddle_latency();
+    "straddle_handout": straddle_handout();
+    "cache_disable": cache_disable();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

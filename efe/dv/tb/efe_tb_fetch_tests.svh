@@ -1,0 +1,361 @@
+// ============================================================================
+// efe_tb_fetch_tests.svh : straddle and micro-op cache enable tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Common steps
+// ----------------------------------------------------------------------------
+localparam logic [4:0] REG_GP = 5'd3;
+
+bit watchdog_fired;
+
+// Cycle limit, watchdog and failure limit
+function automatic bit phase_over();
+  if (watchdog_fired || efe_cycle >= cycle_limit) return 1'b1;
+  if (efe_failures >= FAILURES_SHOWN && !keep_going) return 1'b1;
+  if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
+    efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
+    watchdog_fired = 1'b1;
+    return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic advance(int unsigned cycles);
+  repeat (cycles) begin
+    if (phase_over()) return;
+    @(posedge clk_i);
+  end
+endtask
+
+task automatic run_out(string test, bit finished);
+  if (!finished && !watchdog_fired && efe_failures < FAILURES_SHOWN) begin
+    efe_fail($sformatf("%s did not finish its phases within %0d cycles", test, cycle_limit));
+  end
+  while (!phase_over()) @(posedge clk_i);
+endtask
+
+// Machine-mode flush to a new start, with the model restarted there
+task automatic flush_to(pc_t pc, bit invalidate);
+  void'(efe_iss_reset(longint'(pc), 3));
+  core.restart_program();
+  core.flush_request            = '0;
+  core.flush_request.valid      = 1'b1;
+  core.flush_request.pc         = pc;
+  core.flush_request.privilege  = PRIVILEGE_MACHINE;
+  core.flush_request.invalidate = invalidate;
+  core.flush_requested          = 1'b1;
+  while (core.flush_requested) @(posedge clk_i);
+endtask
+
+task automatic read_register(logic [CSR_ADDRESS_W-1:0] address,
+                             output logic [CSR_DATA_W-1:0] value);
+  csr.read(address);
+  while (!csr.idle()) @(posedge clk_i);
+  value = csr.data.exists(address) ? csr.data[address] : '0;
+endtask
+
+task automatic start_built_code(pc_t entry, pc_t text_low, pc_t text_high);
+  core.text_low     = text_low;
+  core.text_high    = text_high;
+  core.trace_loaded = 1'b0;
+  void'(efe_iss_reset(longint'(entry), 3));
+  core.restart_program();
+  program_loaded = 1'b1;
+  release_reset();
+  check_control_reset();
+endtask
+
+// ----------------------------------------------------------------------------
+// Flush latency with straddling instructions
+// ----------------------------------------------------------------------------
+localparam pc_t STRADDLE_WINDOW[3] = '{64'h2_0580, 64'h2_0600, 64'h2_0680};
+localparam pc_t PLAIN_DISTANCE     = 64'h1000;
+localparam int  LATENCY_ROUNDS     = 4;
+localparam int  LATENCY_GAP        = 40;
+
+// Start offsets of the flushes: next to last, middle and first half-word
+function automatic pc_t latency_start(pc_t window, int index);
+  int offset;
+  case (index)
+    0:       offset = WINDOW_HALVES - 2;
+    1:       offset = (WINDOW_HALVES - 1) / 2;
+    default: offset = 0;
+  endcase
+  return window + 64'(2 * offset);
+endfunction
+
+// Window of c.addi x3, 0 whose last half-word starts addi x3, x3, 1 when it
+// straddles, and a jump to itself after it
+function automatic void build_latency_window(pc_t window, bit straddle);
+  assembler.at = window;
+  for (int i = 0; i < WINDOW_HALVES - 1; i++) assembler.c_addi(REG_GP, 0);
+  if (straddle) assembler.addi(REG_GP, REG_GP, 1);
+  else assembler.c_addi(REG_GP, 0);
+  assembler.jal(5'd0, assembler.at);
+endfunction
+
+// Cycles from a flush with invalidate to the first valid slot
+task automatic flush_latency(pc_t pc, output int latency);
+  int waited;
+  latency = 1000;
+  advance(LATENCY_GAP);
+  if (phase_over()) return;
+  flush_to(pc, 1'b1);
+  core.latency_seen = 1'b0;
+  waited            = 0;
+  while (!core.latency_seen && waited < 300) begin
+    @(posedge clk_i);
+    waited++;
+  end
+  if (!core.latency_seen) begin
+    efe_fail($sformatf("flush to 0x%016h gave no micro-op within 300 cycles", pc));
+    return;
+  end
+  latency = core.last_latency;
+endtask
+
+task automatic straddle_latency();
+  pc_t start[7];
+  int  sample[7];
+  int  low[5];
+  int  high[5];
+  int  latency;
+  bit  finished;
+
+  knobs.quiet();
+  efe_iss_clear_memory();
+  foreach (STRADDLE_WINDOW[i]) begin
+    build_latency_window(STRADDLE_WINDOW[i], 1'b1);
+    build_latency_window(STRADDLE_WINDOW[i] + PLAIN_DISTANCE, 1'b0);
+  end
+  start_built_code(latency_start(STRADDLE_WINDOW[0], 2), 64'h2_0000, 64'h3_0000);
+
+  // Samples 0 to 2 straddle last, 3 has no straddle, 4 straddles first
+  foreach (STRADDLE_WINDOW[i]) begin
+    start[i]    = latency_start(STRADDLE_WINDOW[i], i);
+    sample[i]   = i;
+    start[i+3]  = latency_start(STRADDLE_WINDOW[i] + PLAIN_DISTANCE, i);
+    sample[i+3] = 3;
+  end
+  start[6]  = STRADDLE_WINDOW[0] + 64'(WINDOW_BYTES) - 64'd2;
+  sample[6] = 4;
+  foreach (low[i]) begin
+    low[i]  = 1000;
+    high[i] = 0;
+  end
+
+  // Clear walk first
+  advance(6000);
+
+  finished = 1'b0;
+  for (int round = 0; round < LATENCY_ROUNDS && !phase_over(); round++) begin
+    foreach (start[i]) begin
+      flush_latency(start[i], latency);
+      if (phase_over()) break;
+      if (latency < low[sample[i]]) low[sample[i]] = latency;
+      if (latency > high[sample[i]]) high[sample[i]] = latency;
+    end
+    if (round == LATENCY_ROUNDS - 1 && !phase_over()) finished = 1'b1;
+  end
+
+  if (finished) begin
+    for (int i = 0; i < 3; i++) begin
+      figure($sformatf("flush to first micro-op, miss, start offset %0d, last straddling",
+                       efe_offset(start[i])),
+             $sformatf("%0d to %0d cycles", low[i], high[i]), "7 cycles", high[i] <= 7);
+    end
+    figure("flush to first micro-op, miss, same starts without a straddle",
+           $sformatf("%0d to %0d cycles", low[3], high[3]), "7 cycles", high[3] <= 7);
+    figure("flush to first micro-op, miss, first instruction straddling",
+           $sformatf("%0d to %0d cycles", low[4], high[4]), "8 cycles", high[4] <= 8);
+  end
+  run_out("straddle_latency", finished);
+endtask
+
+// ----------------------------------------------------------------------------
+// Taken slot inside a straddling instruction
+// ----------------------------------------------------------------------------
+// The run region lies 2^25 bytes above the training region, so both share
+// every predictor row and tag.
+localparam pc_t HANDOUT_RUN          = 64'h201_0000;
+localparam pc_t ALIAS_DISTANCE       = 64'h200_0000;
+localparam pc_t HANDOUT_BEFORE       = HANDOUT_RUN + 64'(WINDOW_BYTES);
+localparam pc_t HANDOUT_ENTRY        = HANDOUT_BEFORE + 64'(WINDOW_BYTES / 2);
+localparam pc_t HANDOUT_AFTER        = HANDOUT_BEFORE + 64'(WINDOW_BYTES);
+localparam pc_t HANDOUT_ALIAS        = HANDOUT_AFTER - ALIAS_DISTANCE;
+localparam pc_t HANDOUT_END          = HANDOUT_RUN + 64'h400;
+localparam pc_t SET_STRIDE           = 64'(UOP_CACHE_SETS * WINDOW_BYTES);
+localparam int  HANDOUT_RUNS         = 5;
+localparam int  HANDOUT_TRAIN_CYCLES = 800;
+localparam int  HANDOUT_RUN_CYCLES   = 300;
+
+longint unsigned handouts_past_end;
+
+// Blocks handed to fetch with their start past the last admitted offset
+always @(posedge clk_i) begin
+  if (rst_ni && u_top.u_fetch.ftq_fetch_block_i.valid && u_top.u_fetch.fetch_ftq_ready_o &&
+      !u_top.u_fetch.ftq_fetch_block_i.end_pending &&
+      u_top.u_fetch.ftq_fetch_block_i.start.address[WINDOW_SHIFT-1:1] >
+      u_top.u_fetch.ftq_fetch_block_i.end_offset) begin
+    handouts_past_end++;
+  end
+end
+
+// The run region's second window ends in addi x3, x3, 1, which straddles into
+// the third. The training region jumps from the start of the third window's
+// alias through twice as many windows of its micro-op cache set as the set
+// has ways, so each training pass trains a taken slot at offset 0 for the
+// third window and evicts the third window's lines.
+function automatic void build_handout();
+  pc_t next;
+  assembler.at = HANDOUT_BEFORE;
+  for (int i = 0; i < WINDOW_HALVES - 1; i++) assembler.c_addi(REG_GP, 1);
+  assembler.addi(REG_GP, REG_GP, 1);
+  for (int i = 0; i < WINDOW_HALVES - 3; i++) assembler.c_addi(REG_GP, 1);
+  assembler.jal(5'd0, HANDOUT_END);
+  assembler.at = HANDOUT_END;
+  assembler.jal(5'd0, HANDOUT_END);
+
+  for (int way = 0; way < 2 * UOP_CACHE_WAYS; way++) begin
+    assembler.at = HANDOUT_ALIAS + 64'(way) * SET_STRIDE;
+    next = (way == 2 * UOP_CACHE_WAYS - 1) ? HANDOUT_ALIAS
+                                           : HANDOUT_ALIAS + 64'(way + 1) * SET_STRIDE;
+    assembler.jal(5'd0, next);
+  end
+endfunction
+
+task automatic straddle_handout();
+  logic [CSR_DATA_W-1:0] redirects_before;
+  logic [CSR_DATA_W-1:0] redirects_after;
+  logic [CSR_DATA_W-1:0] hits_before;
+  logic [CSR_DATA_W-1:0] hits_after;
+  longint unsigned       handouts;
+  bit                    finished;
+
+  knobs.quiet();
+  efe_iss_clear_memory();
+  build_handout();
+  start_built_code(HANDOUT_ALIAS, HANDOUT_RUN, HANDOUT_RUN + 64'h1000);
+
+  // The next-block predictor is off, so that the training loop leaves the
+  // lookup idle cycles in which its lines can be written
+  csr.write(CSR_CONTROL, 64'(CONTROL_ALL & ~CONTROL_NEXT_BLOCK));
+
+  // The clear walk ends and the first training pass runs
+  advance(6000);
+
+  finished = 1'b0;
+  for (int run = 0; run < HANDOUT_RUNS && !phase_over(); run++) begin
+    if (run != 0) begin
+      flush_to(HANDOUT_ALIAS, 1'b0);
+      advance(HANDOUT_TRAIN_CYCLES);
+    end
+    read_register(CSR_FRONTEND_REDIRECTS, redirects_before);
+    read_register(CSR_UOP_CACHE_HITS, hits_before);
+    handouts = handouts_past_end;
+    flush_to(HANDOUT_ENTRY, 1'b0);
+    advance(HANDOUT_RUN_CYCLES);
+    read_register(CSR_FRONTEND_REDIRECTS, redirects_after);
+    read_register(CSR_UOP_CACHE_HITS, hits_after);
+    if (phase_over()) break;
+    $display("handout run %0d: front-end redirects %0d, cache hits %0d, handouts past the end %0d",
+             run, redirects_after - redirects_before, hits_after - hits_before,
+             handouts_past_end - handouts);
+    if (redirects_after == redirects_before) begin
+      efe_fail($sformatf("run %0d: no front-end redirect in the run region", run));
+    end
+    if (run == HANDOUT_RUNS - 1) finished = 1'b1;
+  end
+
+  $display("cover: blocks handed to fetch with the start past the last admitted offset %0d",
+           handouts_past_end);
+  if (finished && handouts_past_end == 0) begin
+    efe_fail("no block reached fetch with its start past its last admitted offset");
+  end
+  run_out("straddle_handout", finished);
+endtask
+
+// ----------------------------------------------------------------------------
+// Micro-op cache enable toggled under fills
+// ----------------------------------------------------------------------------
+// Code of twice the windows that the cache holds, so the build path keeps
+// filling
+localparam pc_t DISABLE_CODE   = 64'h10_0000;
+localparam pc_t DISABLE_BYTES  = 64'(2 * UOP_CACHE_SETS * UOP_CACHE_WAYS * WINDOW_BYTES);
+localparam int  DISABLE_MARGIN = 400;
+
+// Straight code, 30 % of it compressed, closed by a jump back
+function automatic void build_mixed_code();
+  logic [4:0] register;
+  assembler.at = DISABLE_CODE;
+  while (assembler.at + 64'd4 < DISABLE_CODE + DISABLE_BYTES) begin
+    register = 5'(random.range(5, 15));
+    if (random.chance(300)) assembler.c_addi(register, int'(random.range(1, 31)));
+    else assembler.addi(register, register, int'(random.below(4096)) - 2048);
+  end
+  assembler.jal(5'd0, DISABLE_CODE);
+endfunction
+
+task automatic cache_disable();
+  logic [CSR_DATA_W-1:0] control;
+  logic [CSR_DATA_W-1:0] fills_off;
+  logic [CSR_DATA_W-1:0] hits_off;
+  logic [CSR_DATA_W-1:0] fills_on;
+  logic [CSR_DATA_W-1:0] hits_on;
+  logic [CSR_DATA_W-1:0] fills_last;
+  longint unsigned       toggles;
+  longint unsigned       fills_enabled;
+
+  efe_iss_clear_memory();
+  build_mixed_code();
+  start_built_code(DISABLE_CODE, DISABLE_CODE, DISABLE_CODE + DISABLE_BYTES);
+  read_register(CSR_UOP_CACHE_FILLS, fills_last);
+
+  toggles       = 0;
+  fills_enabled = 0;
+  while (!phase_over() && efe_cycle + DISABLE_MARGIN < cycle_limit) begin
+    advance(random.range(20, 200));
+    if (phase_over()) break;
+
+    // Requests in consecutive cycles from the write in cycle w. The fill
+    // count read in w + 2 holds every line written up to cycle w.
+    csr.write(CSR_CONTROL, 64'(CONTROL_ALL & ~CONTROL_UOP_CACHE));
+    csr.read(CSR_CONTROL);
+    csr.read(CSR_UOP_CACHE_FILLS);
+    csr.read(CSR_UOP_CACHE_HITS);
+    while (!csr.idle()) @(posedge clk_i);
+    control   = csr.data.exists(CSR_CONTROL) ? csr.data[CSR_CONTROL] : '0;
+    fills_off = csr.data.exists(CSR_UOP_CACHE_FILLS) ? csr.data[CSR_UOP_CACHE_FILLS] : '0;
+    hits_off  = csr.data.exists(CSR_UOP_CACHE_HITS) ? csr.data[CSR_UOP_CACHE_HITS] : '0;
+    if (control != 64'(CONTROL_ALL & ~CONTROL_UOP_CACHE)) begin
+      efe_fail($sformatf("CONTROL reads 0x%0h after the disable", control));
+    end
+    fills_enabled += fills_off - fills_last;
+
+    advance(random.range(20, 60));
+
+    // The enable written in cycle e takes effect after it, so the fill count
+    // read in e + 2 holds every line written while the enable was clear
+    csr.write(CSR_CONTROL, 64'(CONTROL_ALL));
+    csr.read(CSR_UOP_CACHE_HITS);
+    csr.read(CSR_UOP_CACHE_FILLS);
+    while (!csr.idle()) @(posedge clk_i);
+    fills_on = csr.data.exists(CSR_UOP_CACHE_FILLS) ? csr.data[CSR_UOP_CACHE_FILLS] : '0;
+    hits_on  = csr.data.exists(CSR_UOP_CACHE_HITS) ? csr.data[CSR_UOP_CACHE_HITS] : '0;
+    if (fills_on != fills_off) begin
+      efe_fail($sformatf("UOP_CACHE_FILLS grew by %0d while UOP_CACHE_ENABLE was clear",
+                         fills_on - fills_off));
+    end
+    if (hits_on != hits_off) begin
+      efe_fail($sformatf("UOP_CACHE_HITS grew by %0d while UOP_CACHE_ENABLE was clear",
+                         hits_on - hits_off));
+    end
+    fills_last = fills_on;
+    toggles++;
+  end
+
+  $display("cover: enable toggles %0d, lines filled while enabled %0d", toggles, fills_enabled);
+  if (fills_enabled == 0) efe_fail("no line was filled while the micro-op cache was enabled");
+  run_out("cache_disable", toggles != 0);
+endtask
