@@ -126,34 +126,75 @@ Watchdog                       a commit at least every 5,000 cycles
 The tests are named lines in ``dv/tests/regression.list``, which make test
 runs on both builds. The table lists them.
 
-================== =========================================================================
-Test               Stimulus
-================== =========================================================================
-``random``         a random program of the reference generator (16- and 32-bit
-                   instructions, every kind of control transfer), default rates
-``program``        a compiled program (recursion, jump table, pointer chasing, loop nest
-                   across windows, privilege modes, Sv39 translation, code rewritten
-                   before FENCE.I), default rates
-``storm``          as random, with early recoveries, refetches, quiet flushes and
-                   invalidates several times as often and more misses
-``reset``          as random, with resets of 1 to 5 cycles in mid-traffic; after each
-                   the core flushes to the next instruction to commit
-``interrupt``      a built loop with a call, a data-dependent branch and mixed lengths,
-                   with interrupts taken before random correct-path instructions and
-                   returned from by MRET
-``noncanonical``   a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
-                   the canonical range, where a 32-bit instruction straddles into the
-                   non-canonical half
-``remap``          a supervisor-mode loop on a page that the memory side maps to one of
-                   two physical pages with different code at every SFENCE.VMA, reached
-                   by ECALL and a machine-mode handler
-``measure``        the target measurements of section 4 on built loops
-``accuracy``       loops of trip count 4 and 16 inside an outer loop, and a recursion
-                   32 calls deep, after training; the loop exits and the returns must
-                   be predicted (at most 0.02 mispredicts per run)
-``indirect_call``  indirect calls with one callee each, in built loops (section 3.1)
-``fault_stop``     a fetch fault predicted into cached code (section 3.2)
-================== =========================================================================
+==================== =========================================================================
+Test                 Stimulus
+==================== =========================================================================
+``random``           a random program of the reference generator (16- and 32-bit
+                     instructions, every kind of control transfer), default rates
+``program``          a compiled program (recursion, jump table, pointer chasing, loop nest
+                     across windows, privilege modes, Sv39 translation, code rewritten
+                     before FENCE.I), default rates
+``storm``            as random, with early recoveries, refetches, quiet flushes and
+                     invalidates several times as often and more misses
+``reset``            as random, with resets of 1 to 5 cycles in mid-traffic; after each
+                     the core flushes to the next instruction to commit
+``interrupt``        a built loop with a call, a data-dependent branch and mixed lengths,
+                     with interrupts taken before random correct-path instructions and
+                     returned from by MRET
+``noncanonical``     a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
+                     the canonical range, where a 32-bit instruction straddles into the
+                     non-canonical half
+``remap``            a supervisor-mode loop on a page that the memory side maps to one of
+                     two physical pages with different code at every SFENCE.VMA, reached
+                     by ECALL and a machine-mode handler
+``measure``          the target measurements of section 4 on built loops
+``accuracy``         loops of trip count 4 and 16 inside an outer loop, and a recursion
+                     32 calls deep, after training; the loop exits and the returns must
+                     be predicted (at most 0.02 mispredicts per run)
+``indirect_call``    indirect calls with one callee each, in built loops (section 3.1)
+``fault_stop``       a fetch fault predicted into cached code (section 3.2)
+``straddle_latency`` flushes with invalidate, 40 cycles apart, into three windows whose last
+                     half-word starts a 32-bit instruction, at the next-to-last, the middle
+                     and the first half-word (offsets 14, 7 and 0 in the large build, 6, 3
+                     and 0 in the small), the same flushes into windows without that
+                     instruction, and flushes to a straddling first instruction, four
+                     rounds; the first micro-op must be at the output in cycle 7, and in
+                     cycle 8 for the straddling first instruction
+``straddle_handout`` a block whose predicted taken slot lies inside a 32-bit instruction that
+                     straddled in from the block before (below); it must deliver nothing and
+                     be followed by a front-end redirect to its first instruction and the
+                     correct stream
+``cache_disable``    straight code with 30 % compressed instructions over twice the windows
+                     that the micro-op cache holds, default rates, with ``UOP_CACHE_ENABLE``
+                     cleared for 20 to 60 cycles after every 20 to 200 and every other
+                     ``CONTROL`` field at its reset value; ``UOP_CACHE_FILLS`` and
+                     ``UOP_CACHE_HITS`` must not grow while the enable is clear, and lines
+                     must be filled while it is set
+==================== =========================================================================
+
+The ``straddle_handout`` test builds its case from two code regions 2^25
+bytes apart (0x1_0000 and 0x201_0000), which share every predictor row and
+tag. The training region chains jumps through eight windows of one
+micro-op cache set, the first of them at the alias of the run region's
+third window, so that the block target buffer predicts a taken jump at
+offset 0 there and the set's lines are evicted. The run region's second
+window ends in a 32-bit ``addi`` that straddles into the third. Five runs
+enter it at mid-window, each after a training pass. The first run takes
+both blocks down the build path. The later ones find the second window in
+the micro-op cache and miss on the third, so the block reaches the fetch
+unit with its start past its last admitted offset. The test counts such
+blocks at the fetch unit's block input (``u_fetch``) and fails when there
+is none, and each run must raise a front-end redirect
+(``FRONTEND_REDIRECTS``). The next-block predictor is off, because its
+one-block-per-cycle loop leaves the lookup no idle cycle in which the
+training region's lines could be written.
+
+In ``cache_disable`` each ``CONTROL`` write is followed in the next cycles
+by reads of the two counters. Under the counting rule of *Eindhoven-FE
+interface* section 9, the fill count read two cycles after a write holds
+every line written up to the write's cycle, so the reads after the disable
+and after the enable bound the disabled cycles exactly for fills, and to
+within one cycle at each end for hits.
 
 The compiled programs include one that rewrites three of its instructions
 before each FENCE.I (``self_modify``). The model runs stores when their
