@@ -7,47 +7,6 @@
 // ----------------------------------------------------------------------------
 localparam logic [4:0] REG_GP = 5'd3;
 
-bit watchdog_fired;
-
-// Cycle limit, watchdog and failure limit
-function automatic bit phase_over();
-  if (watchdog_fired || efe_cycle >= cycle_limit) return 1'b1;
-  if (efe_failures >= FAILURES_SHOWN && !keep_going) return 1'b1;
-  if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
-    efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
-    watchdog_fired = 1'b1;
-    return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-task automatic advance(int unsigned cycles);
-  repeat (cycles) begin
-    if (phase_over()) return;
-    @(posedge clk_i);
-  end
-endtask
-
-task automatic run_out(string test, bit finished);
-  if (!finished && !watchdog_fired && efe_failures < FAILURES_SHOWN) begin
-    efe_fail($sformatf("%s did not finish its phases within %0d cycles", test, cycle_limit));
-  end
-  while (!phase_over()) @(posedge clk_i);
-endtask
-
-// Machine-mode flush to a new start, with the model restarted there
-task automatic flush_to(pc_t pc, bit invalidate);
-  void'(efe_iss_reset(longint'(pc), 3));
-  core.restart_program();
-  core.flush_request            = '0;
-  core.flush_request.valid      = 1'b1;
-  core.flush_request.pc         = pc;
-  core.flush_request.privilege  = PRIVILEGE_MACHINE;
-  core.flush_request.invalidate = invalidate;
-  core.flush_requested          = 1'b1;
-  while (core.flush_requested) @(posedge clk_i);
-endtask
-
 task automatic read_register(logic [CSR_ADDRESS_W-1:0] address,
                              output logic [CSR_DATA_W-1:0] value);
   csr.read(address);
@@ -99,9 +58,9 @@ endfunction
 task automatic flush_latency(pc_t pc, output int latency);
   int waited;
   latency = 1000;
-  advance(LATENCY_GAP);
-  if (phase_over()) return;
-  flush_to(pc, 1'b1);
+  run_cycles(LATENCY_GAP);
+  if (directed_over()) return;
+  flush_to(pc, pc, 1'b1);
   core.latency_seen = 1'b0;
   waited            = 0;
   while (!core.latency_seen && waited < 300) begin
@@ -146,17 +105,17 @@ task automatic straddle_latency();
   end
 
   // Clear walk first
-  advance(6000);
+  run_cycles(6000);
 
   finished = 1'b0;
-  for (int round = 0; round < LATENCY_ROUNDS && !phase_over(); round++) begin
+  for (int round = 0; round < LATENCY_ROUNDS && !directed_over(); round++) begin
     foreach (start[i]) begin
       flush_latency(start[i], latency);
-      if (phase_over()) break;
+      if (directed_over()) break;
       if (latency < low[sample[i]]) low[sample[i]] = latency;
       if (latency > high[sample[i]]) high[sample[i]] = latency;
     end
-    if (round == LATENCY_ROUNDS - 1 && !phase_over()) finished = 1'b1;
+    if (round == LATENCY_ROUNDS - 1 && !directed_over()) finished = 1'b1;
   end
 
   if (finished) begin
@@ -170,7 +129,8 @@ task automatic straddle_latency();
     figure("flush to first micro-op, miss, first instruction straddling",
            $sformatf("%0d to %0d cycles", low[4], high[4]), "8 cycles", high[4] <= 8);
   end
-  run_out("straddle_latency", finished);
+  end_phases(finished);
+  run_cycles(cycle_limit);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -243,22 +203,22 @@ task automatic straddle_handout();
   csr.write(CSR_CONTROL, 64'(CONTROL_ALL & ~CONTROL_NEXT_BLOCK));
 
   // The clear walk ends and the first training pass runs
-  advance(6000);
+  run_cycles(6000);
 
   finished = 1'b0;
-  for (int run = 0; run < HANDOUT_RUNS && !phase_over(); run++) begin
+  for (int run = 0; run < HANDOUT_RUNS && !directed_over(); run++) begin
     if (run != 0) begin
-      flush_to(HANDOUT_ALIAS, 1'b0);
-      advance(HANDOUT_TRAIN_CYCLES);
+      flush_to(HANDOUT_ALIAS, HANDOUT_ALIAS, 1'b0);
+      run_cycles(HANDOUT_TRAIN_CYCLES);
     end
     read_register(CSR_FRONTEND_REDIRECTS, redirects_before);
     read_register(CSR_UOP_CACHE_HITS, hits_before);
     handouts = handouts_past_end;
-    flush_to(HANDOUT_ENTRY, 1'b0);
-    advance(HANDOUT_RUN_CYCLES);
+    flush_to(HANDOUT_ENTRY, HANDOUT_ENTRY, 1'b0);
+    run_cycles(HANDOUT_RUN_CYCLES);
     read_register(CSR_FRONTEND_REDIRECTS, redirects_after);
     read_register(CSR_UOP_CACHE_HITS, hits_after);
-    if (phase_over()) break;
+    if (directed_over()) break;
     $display("handout run %0d: front-end redirects %0d, cache hits %0d, handouts past the end %0d",
              run, redirects_after - redirects_before, hits_after - hits_before,
              handouts_past_end - handouts);
@@ -273,7 +233,8 @@ task automatic straddle_handout();
   if (finished && handouts_past_end == 0) begin
     efe_fail("no block reached fetch with its start past its last admitted offset");
   end
-  run_out("straddle_handout", finished);
+  end_phases(finished);
+  run_cycles(cycle_limit);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -314,9 +275,9 @@ task automatic cache_disable();
 
   toggles       = 0;
   fills_enabled = 0;
-  while (!phase_over() && efe_cycle + DISABLE_MARGIN < cycle_limit) begin
-    advance(random.range(20, 200));
-    if (phase_over()) break;
+  while (!directed_over() && efe_cycle + DISABLE_MARGIN < cycle_limit) begin
+    run_cycles(random.range(20, 200));
+    if (directed_over()) break;
 
     // Requests in consecutive cycles from the write in cycle w. The fill
     // count read in w + 2 holds every line written up to cycle w.
@@ -333,7 +294,7 @@ task automatic cache_disable();
     end
     fills_enabled += fills_off - fills_last;
 
-    advance(random.range(20, 60));
+    run_cycles(random.range(20, 60));
 
     // The enable written in cycle e takes effect after it, so the fill count
     // read in e + 2 holds every line written while the enable was clear
@@ -357,5 +318,6 @@ task automatic cache_disable();
 
   $display("cover: enable toggles %0d, lines filled while enabled %0d", toggles, fills_enabled);
   if (fills_enabled == 0) efe_fail("no line was filled while the micro-op cache was enabled");
-  run_out("cache_disable", toggles != 0);
+  end_phases(toggles != 0);
+  run_cycles(cycle_limit);
 endtask

@@ -18,6 +18,31 @@ task automatic wait_cycles(int unsigned cycles);
   repeat (cycles) @(posedge clk_i);
 endtask
 
+// Machine-mode flush that the core sends in its next cycle
+function automatic void request_flush(pc_t pc, bit invalidate);
+  core.flush_requested          = 1'b1;
+  core.flush_request            = '0;
+  core.flush_request.valid      = 1'b1;
+  core.flush_request.pc         = pc;
+  core.flush_request.privilege  = PRIVILEGE_MACHINE;
+  core.flush_request.invalidate = invalidate;
+endfunction
+
+localparam logic [11:0] CSR_MTVEC = 12'h305;
+
+function automatic void start_model(pc_t pc, pc_t handler);
+  void'(efe_iss_reset(longint'(pc), 3));
+  efe_iss_set_csr(int'(CSR_MTVEC), longint'(handler));
+  core.restart_program();
+endfunction
+
+// Model restarted at pc, then a flush there, waited for until the core sends it
+task automatic flush_to(pc_t pc, pc_t handler, bit invalidate);
+  start_model(pc, handler);
+  request_flush(pc, invalidate);
+  while (core.flush_requested) @(posedge clk_i);
+endtask
+
 function automatic bit load_program();
   string path;
   path = {program_dir, "/", program_name, ".hex"};
@@ -107,12 +132,7 @@ task automatic start_phase(pc_t loop, int index, logic [5:0] control);
   wait_cycles(2);
   void'(efe_iss_reset(longint'(entry), 3));
   core.restart_program();
-  core.flush_requested          = 1'b1;
-  core.flush_request            = '0;
-  core.flush_request.valid      = 1'b1;
-  core.flush_request.pc         = entry;
-  core.flush_request.privilege  = PRIVILEGE_MACHINE;
-  core.flush_request.invalidate = 1'b0;
+  request_flush(entry, 1'b0);
 endtask
 
 // Statistics counters, read around a measured window for the log
@@ -331,6 +351,42 @@ task automatic accuracy();
   accuracy_phase("loop exit of trip count 16", entry_loop, 7, exit_branch, 16, 6000, 3000);
   accuracy_phase("returns at call depth 32", entry_recursion, 8, return_pc, 33, 3000, 3000);
 endtask
+
+// ----------------------------------------------------------------------------
+// Phases of the directed tests
+// ----------------------------------------------------------------------------
+// The failure limit, the cycle limit and the watchdog each stop every later
+// phase.
+bit              directed_stopped;
+longint unsigned directed_failed_at;
+
+function automatic bit directed_over();
+  if (directed_stopped) return 1'b1;
+  if (efe_failures >= FAILURES_SHOWN && !keep_going) begin
+    if (directed_failed_at == 0) directed_failed_at = efe_cycle;
+    if (efe_cycle > directed_failed_at + 20) directed_stopped = 1'b1;
+  end
+  if (efe_cycle >= cycle_limit) directed_stopped = 1'b1;
+  if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
+    efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
+    directed_stopped = 1'b1;
+  end
+  return directed_stopped;
+endfunction
+
+task automatic run_cycles(int unsigned cycles);
+  repeat (cycles) begin
+    if (directed_over()) return;
+    @(posedge clk_i);
+  end
+endtask
+
+function automatic void end_phases(bit finished);
+  if (!finished && efe_failures == 0) begin
+    efe_fail($sformatf("test %s did not finish its phases within %0d cycles", test_name,
+                       cycle_limit));
+  end
+endfunction
 
 // ----------------------------------------------------------------------------
 // Selection and report

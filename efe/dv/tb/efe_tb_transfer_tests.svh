@@ -5,50 +5,8 @@
 // ----------------------------------------------------------------------------
 // Common steps
 // ----------------------------------------------------------------------------
-localparam logic [11:0] CSR_MTVEC      = 12'h305;
-localparam pc_t         IDLE_LOOP      = 64'h1_F7F0;
-localparam pc_t         CALL_PROLOGUES = 64'h1_F800;
-
-bit              directed_stopped;
-longint unsigned directed_failed_at;
-
-// Cycles under the failure limit, the cycle limit and the watchdog. A stop
-// also skips every later phase.
-task automatic run_cycles(int unsigned cycles);
-  repeat (cycles) begin
-    if (directed_stopped) return;
-    @(posedge clk_i);
-    if (efe_failures >= FAILURES_SHOWN && !keep_going) begin
-      if (directed_failed_at == 0) directed_failed_at = efe_cycle;
-      if (efe_cycle > directed_failed_at + 20) directed_stopped = 1'b1;
-    end
-    if (efe_cycle >= cycle_limit) begin
-      efe_fail($sformatf("test %s did not end within %0d cycles", test_name, cycle_limit));
-      directed_stopped = 1'b1;
-    end
-    if (efe_cycle > core.last_commit_cycle + WATCHDOG_CYCLES) begin
-      efe_fail($sformatf("watchdog: no commit for %0d cycles", WATCHDOG_CYCLES));
-      directed_stopped = 1'b1;
-    end
-  end
-endtask
-
-function automatic void start_model(pc_t pc, pc_t handler);
-  void'(efe_iss_reset(longint'(pc), 3));
-  efe_iss_set_csr(int'(CSR_MTVEC), longint'(handler));
-  core.restart_program();
-endfunction
-
-// Machine-mode flush that the core sends in its next cycle
-task automatic flush_to(pc_t pc, pc_t handler);
-  start_model(pc, handler);
-  core.flush_requested          = 1'b1;
-  core.flush_request            = '0;
-  core.flush_request.valid      = 1'b1;
-  core.flush_request.pc         = pc;
-  core.flush_request.privilege  = PRIVILEGE_MACHINE;
-  core.flush_request.invalidate = 1'b0;
-endtask
+localparam pc_t IDLE_LOOP      = 64'h1_F7F0;
+localparam pc_t CALL_PROLOGUES = 64'h1_F800;
 
 task automatic write_control(logic [5:0] control);
   csr.write(CSR_CONTROL, 64'(control));
@@ -154,7 +112,7 @@ task automatic call_phase(efe_call_case call, int index, int warm, int cycles);
   call_pc = build_call_loop(entry, call);
   write_control(call.control);
   core.watch(call_pc, call.callee);
-  flush_to(entry, entry);
+  flush_to(entry, entry, 1'b0);
 
   run_cycles(warm);
   check_unknown_call(call.name, call_pc, call.compressed);
@@ -197,7 +155,7 @@ task automatic unknown_call_phase(int cycles);
   assembler.jal(5'd0, STRAIGHT_START);
   write_control(CONTROL_ALL);
   core.watch(STRAIGHT_CALL, STRAIGHT_TARGET);
-  flush_to(STRAIGHT_START, STRAIGHT_START);
+  flush_to(STRAIGHT_START, STRAIGHT_START, 1'b0);
   run_cycles(cycles);
   check_unknown_call("unknown JALR call", STRAIGHT_CALL, 1'b0);
 endtask
@@ -230,6 +188,7 @@ task automatic indirect_call();
   unknown_call_phase(400);
   call_phase(call_case("JALR call through t0, immediate -27", 64'h1_4400, REG_T0, -27, 1'b0,
                        CONTROL_ALL), 4, 1000, 1500);
+  end_phases(!directed_stopped);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -270,7 +229,7 @@ task automatic fault_stop();
     faults          = core.fault_uops;
     after           = core.after_fault_uops;
     core.hold_traps = 1'b1;
-    flush_to(FAULT_START, FAULT_LOOP);
+    flush_to(FAULT_START, FAULT_LOOP, 1'b0);
     run_cycles(40);
     $display("fault round %0d: %0d fetch-fault micro-ops, %0d micro-ops delivered after them",
              round, core.fault_uops - faults, core.after_fault_uops - after);
@@ -284,4 +243,5 @@ task automatic fault_stop();
     efe_fail($sformatf("%0d fetch-fault traps flushed, expected %0d", core.trap_flushes,
                        FAULT_ROUNDS));
   end
+  end_phases(!directed_stopped);
 endtask
