@@ -14,6 +14,8 @@ requirements and the plan. Rows FR-1 to FR-5 are their findings, all fixed
 in the plan before the RTL was written. Rows ER-1 to ER-10 were found while
 the units were written and the first top-level runs were made, by the
 top-level testbench, the unit testbenches, the bound checkers and synthesis.
+Rows ER-11 to ER-15 were found later by directed cases at the ports, each
+of which failed before its fix.
 The table gives each failing case, its severity, the fix, and the test or
 run that covers it. A test named here is a line of
 ``dv/tests/regression.list`` on both builds unless a build is named.
@@ -179,3 +181,53 @@ run that covers it. A test named here is a line of
      - The check and the branch flag treat a faulting slot, and every
        micro-op outside the branch unit, as no control transfer.
      - ``random`` lines with faulting pages and ``noncanonical``.
+   * - ER-11
+     - A JALR call (``jalr ra, -27(s6)`` at 0x20100) that the prediction does
+       not know is cut by the branch check as a direct call and redirected
+       to PC plus its immediate (0x200e5, an odd target). A trained JALR call
+       has its predicted target replaced by PC plus immediate, so the core
+       redirects it on every trip.
+     - high
+     - Only a JAL call is a direct transfer. A JALR call is checked as an
+       indirect jump: not cut when unknown, sent not taken with the
+       fall-through, and kept at the predicted target when it is the
+       predicted taken slot.
+     - ``indirect_call`` (immediate 0, 16 and -27, indirect-target table on
+       and off, C.JALR), the record check that no predicted target is odd,
+       and the queue checker's JALR call rules.
+   * - ER-12
+     - A block at an address with no memory behind it faults, and the
+       stream path keeps writing the cached blocks predicted after it, about
+       300 micro-ops in 40 cycles, until the next flush.
+     - high
+     - Once a chunk with a kept fetch-fault micro-op is written, the queue
+       writes nothing from either path and raises no front-end redirect
+       until a core redirect or flush.
+     - ``fault_stop`` (eight rounds of a fault predicted into cached code),
+       and the core model's check that the fault micro-op is the last one
+       delivered.
+   * - ER-13
+     - After a redirect that misses the micro-op cache, a window whose last
+       instruction straddles into the next window waits in F2 for that
+       window, so the first micro-op comes in cycle 8 instead of 7.
+     - medium
+     - F2 passes the instructions before the straddling one at once and
+       holds that instruction until the next window is answered.
+     - ``straddle_latency`` (start offsets 14, 7 and 0 in the large build,
+       with controls) and the fetch checker's split rules.
+   * - ER-14
+     - The fetch checker asserted that a handed-over block never starts
+       past its last admitted offset, which a block whose taken slot lies
+       inside a straddling instruction from its predecessor legally does.
+     - low
+     - The assertion allows that case only, and a second one checks the
+       empty chunk it gives.
+     - ``straddle_handout`` (the case reached four times in each build).
+   * - ER-15
+     - Lines already in the fill buffer are written two to three cycles
+       after ``UOP_CACHE_ENABLE`` is cleared, against the rule that a
+       disabled micro-op cache neither hits nor fills.
+     - medium
+     - A disabled cache writes no line and drops its fill buffer.
+     - ``cache_disable`` (the fill and hit counters read around every
+       toggle) and ``no_fill_disabled``.
