@@ -131,8 +131,11 @@ module efe_uop_queue
                                   : OFFSET_W'(WINDOW_HALVES - 1);
   assign base = vpc_window_base(entry.start);
 
+  // The path is chosen by the pointer match alone, which is the same choice
+  // whenever a chunk is taken, so that the FTQ's entry check and the room
+  // count reach only the write enables
   always_comb begin
-    if (take_stream) begin
+    if (stream_match) begin
       uop         = cache_queue_chunk_i.uop;
       chunk_last  = cache_queue_chunk_i.end_half > {1'b0, end_offset};
       chunk_fault = 1'b0;
@@ -272,7 +275,7 @@ module efe_uop_queue
   vpc_t empty_next;
 
   assign empty_taken = entry.taken & chunk_last & ~(|keep);
-  assign empty_next  = take_stream ? pc[0] : decode_queue_chunk_i.end_address;
+  assign empty_next  = stream_match ? pc[0] : decode_queue_chunk_i.end_address;
 
   always_comb begin
     redirect            = '0;
