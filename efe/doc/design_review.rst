@@ -164,9 +164,11 @@ run that covers it. A test named here is a line of
        FTQ tail through the branch check misses 2.78 ns by 268.9 ps in the
        large build.
      - high
-     - The merge decision gates only the write enables. Banking the queue
-       by slot is not done yet.
-     - ``make synth`` (the README's known issues give the latest figure).
+     - The merge decision gates only the write enables, and the path whose
+       chunk the check reads is chosen by the pointer match alone, so the
+       FTQ entry check and the room count stay off the data path. Banking
+       the queue by slot is not done.
+     - ``make synth`` (the README gives the latest figure).
    * - ER-9
      - The register port is ready one cycle after reset ends, so a request
        in the first cycle is not taken.
