@@ -289,7 +289,9 @@ Build path windows and micro-ops per cycle          64 windows of 32-bit instruc
 =================================================== =========================================
 
 The clock target is met or missed in synthesis, not here. The table gives
-the figures measured by make test (lines ``measure 141`` and ``measure 241``).
+the figures measured by make test (lines ``measure 141`` and ``measure 241``,
+and ``straddle_latency 193`` and ``straddle_latency 293`` for the straddling
+last instruction).
 
 =============================================== ========== ========== ==========
 Figure                                          Target     Large      Small
@@ -299,6 +301,7 @@ Cycles lost per override                        2          2.00       2.00
 Redirect to first micro-op, cache hit           4 cycles   4          4
 Redirect to first micro-op, cache miss          7 cycles   7          7
 Same, first instruction straddling              8 cycles   8          8
+Same, last instruction straddling               7 cycles   7          7
 Stream path lines per cycle                     1          1.00       1.00
 Output micro-ops per cycle                      W          8.00       4.00
 Build path windows per cycle                    1          1.00       1.00
@@ -309,9 +312,8 @@ The accuracy lines (``accuracy 181`` and ``accuracy 281``) measured no
 mispredict per run for the loop exits of trip count 4 and 16 and for the
 returns at call depth 32, on both builds.
 
-The last make test ran 37 lines: 36 passed and small random 2041 failed as a
-known failure. The last make regress ran 126 lines: 125 passed and small
-random 2041 failed as a known failure.
+The last make test ran 47 lines and the last make regress 126 lines, and
+every line passed.
 
 5. Cover points
 ===============
