@@ -14,16 +14,6 @@ task automatic read_register(logic [CSR_ADDRESS_W-1:0] address,
   value = csr.data.exists(address) ? csr.data[address] : '0;
 endtask
 
-task automatic start_built_code(pc_t entry, pc_t text_low, pc_t text_high);
-  core.text_low     = text_low;
-  core.text_high    = text_high;
-  core.trace_loaded = 1'b0;
-  void'(efe_iss_reset(longint'(entry), 3));
-  core.restart_program();
-  program_loaded = 1'b1;
-  release_reset();
-  check_control_reset();
-endtask
 
 // ----------------------------------------------------------------------------
 // Flush latency with straddling instructions
@@ -88,7 +78,8 @@ task automatic straddle_latency();
     build_latency_window(STRADDLE_WINDOW[i], 1'b1);
     build_latency_window(STRADDLE_WINDOW[i] + PLAIN_DISTANCE, 1'b0);
   end
-  start_built_code(latency_start(STRADDLE_WINDOW[0], 2), 64'h2_0000, 64'h3_0000);
+  start[0] = latency_start(STRADDLE_WINDOW[0], 2);
+  start_built_code(start[0], start[0], 64'h2_0000, 64'h3_0000);
 
   // Samples 0 to 2 straddle last, 3 has no straddle, 4 straddles first
   foreach (STRADDLE_WINDOW[i]) begin
@@ -196,7 +187,7 @@ task automatic straddle_handout();
   knobs.quiet();
   efe_iss_clear_memory();
   build_handout();
-  start_built_code(HANDOUT_ALIAS, HANDOUT_RUN, HANDOUT_RUN + 64'h1000);
+  start_built_code(HANDOUT_ALIAS, HANDOUT_ALIAS, HANDOUT_RUN, HANDOUT_RUN + 64'h1000);
 
   // The next-block predictor is off, so that the training loop leaves the
   // lookup idle cycles in which its lines can be written
@@ -270,7 +261,7 @@ task automatic cache_disable();
 
   efe_iss_clear_memory();
   build_mixed_code();
-  start_built_code(DISABLE_CODE, DISABLE_CODE, DISABLE_CODE + DISABLE_BYTES);
+  start_built_code(DISABLE_CODE, DISABLE_CODE, DISABLE_CODE, DISABLE_CODE + DISABLE_BYTES);
   read_register(CSR_UOP_CACHE_FILLS, fills_last);
 
   toggles       = 0;

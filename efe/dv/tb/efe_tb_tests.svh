@@ -36,6 +36,17 @@ function automatic void start_model(pc_t pc, pc_t handler);
   core.restart_program();
 endfunction
 
+// Built code between text_low and text_high, started from reset at entry
+task automatic start_built_code(pc_t entry, pc_t handler, pc_t text_low, pc_t text_high);
+  core.text_low     = text_low;
+  core.text_high    = text_high;
+  core.trace_loaded = 1'b0;
+  start_model(entry, handler);
+  program_loaded = 1'b1;
+  release_reset();
+  check_control_reset();
+endtask
+
 // Model restarted at pc, then a flush there, waited for until the core sends it
 task automatic flush_to(pc_t pc, pc_t handler, bit invalidate);
   start_model(pc, handler);

@@ -169,13 +169,7 @@ task automatic indirect_call();
   efe_iss_clear_memory();
   assembler.at = IDLE_LOOP;
   assembler.jal(5'd0, IDLE_LOOP);
-  core.text_low     = 64'h1_0000;
-  core.text_high    = 64'h2_2000;
-  core.trace_loaded = 1'b0;
-  start_model(IDLE_LOOP, IDLE_LOOP);
-  program_loaded = 1'b1;
-  release_reset();
-  check_control_reset();
+  start_built_code(IDLE_LOOP, IDLE_LOOP, 64'h1_0000, 64'h2_2000);
 
   // The first phase outlasts the clear walk
   call_phase(call_case("JALR call, immediate 0", 64'h1_0400, REG_RA, 0, 1'b0, CONTROL_ALL), 0,
@@ -216,13 +210,7 @@ task automatic fault_stop();
   assembler.at = FAULT_BODY;
   repeat (64) assembler.addi(REG_A0, REG_A0, 1);
   assembler.jal(5'd0, FAULT_LOOP);
-  core.text_low     = 64'h1_0000;
-  core.text_high    = 64'h2_0000;
-  core.trace_loaded = 1'b0;
-  start_model(FAULT_LOOP, FAULT_LOOP);
-  program_loaded = 1'b1;
-  release_reset();
-  check_control_reset();
+  start_built_code(FAULT_LOOP, FAULT_LOOP, 64'h1_0000, 64'h2_0000);
   run_cycles(9000);
 
   for (int round = 0; round < FAULT_ROUNDS && !directed_stopped; round++) begin
