@@ -233,6 +233,7 @@ module efe_top
     .cache_queue_chunk_o      (cache_queue_chunk),
     .queue_cache_ready_i      (queue_cache_ready),
     .decode_cache_chunk_i     (decode_chunk),
+    .queue_build_hold_i       (queue_build_hold),
     .cache_events_o           (cache_events)
   );
 

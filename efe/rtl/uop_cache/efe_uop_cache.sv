@@ -34,8 +34,9 @@ module efe_uop_cache
   output stream_chunk_t cache_queue_chunk_o,
   input  logic          queue_cache_ready_i,
 
-  // Decoded micro-ops of the build path
+  // Decoded micro-ops of the build path, taken while the hold is low
   input uop_chunk_t decode_cache_chunk_i,
+  input logic       queue_build_hold_i,
 
   // Statistics
   output cache_events_t cache_events_o
@@ -330,7 +331,7 @@ module efe_uop_cache
     new_line.uop = decode_cache_chunk_i.uop;
   end
 
-  assign make_line = decode_cache_chunk_i.valid & enabled & (|line_slots)
+  assign make_line = decode_cache_chunk_i.valid & ~queue_build_hold_i & enabled & (|line_slots)
                    & ~new_line.tag.start.noncanonical & ~invalidate_i;
   assign push_line = make_line & (fill_count_q != 2'd2);
 
