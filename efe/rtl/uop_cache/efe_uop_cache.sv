@@ -280,6 +280,8 @@ module efe_uop_cache
 
   fill_line_t       fill_head;
   fill_line_t       new_line;
+  fill_line_t       joined_line;
+  fill_line_t       made_line;
   logic             make_line;
   logic             push_line;
   logic             fill_read;
@@ -331,8 +333,63 @@ module efe_uop_cache
     new_line.uop = decode_cache_chunk_i.uop;
   end
 
-  assign make_line = decode_cache_chunk_i.valid & ~queue_build_hold_i & enabled & (|line_slots)
-                   & ~new_line.tag.start.noncanonical & ~invalidate_i;
+  // --------------------------------------------------------------------------
+  // Join of a split block
+  // --------------------------------------------------------------------------
+  // Fetch passes the starts before a straddling last instruction on their own
+  // while the next window is unanswered, so the block's chunk before the last
+  // is short. Its line waits here for the block's next chunk, which holds just
+  // the straddling instruction, and the two are written as one line. A chunk
+  // that is short with last low comes from that split alone.
+  logic                     join_valid_q;
+  ftq_pointer_t             join_pointer_q;
+  uop_tag_t                 join_tag_q;
+  uop_t         [WIDTH-2:0] join_uop_q;
+
+  logic                     chunk_taken;
+  logic                     chunk_short;
+  logic                     join_match;
+  logic                     hold_line;
+  logic                     straddle_present;
+
+  assign chunk_taken = decode_cache_chunk_i.valid & ~queue_build_hold_i;
+  assign chunk_short = ~decode_cache_chunk_i.last & (decode_cache_chunk_i.fault == FAULT_NONE)
+                     & ~decode_cache_chunk_i.slot_valid[WIDTH-1];
+  assign join_match = join_valid_q & (decode_cache_chunk_i.pointer == join_pointer_q);
+  assign hold_line = chunk_taken & chunk_short & ~join_match & enabled & (|line_slots)
+                   & ~new_line.tag.start.noncanonical & ~invalidate_i & ~kill_i.valid;
+
+  // A faulting straddling instruction stays out, and the held line already
+  // ends at its PC.
+  assign straddle_present = decode_cache_chunk_i.slot_valid[0]
+                          & (decode_cache_chunk_i.fault == FAULT_NONE);
+
+  // Held slots are filled from 0, so the straddling micro-op goes into the
+  // first slot that is not valid.
+  always_comb begin
+    joined_line              = '0;
+    joined_line.valid        = 1'b1;
+    joined_line.tag          = join_tag_q;
+    joined_line.set          = join_tag_q.start.address[WINDOW_SHIFT+:SET_W];
+    joined_line.uop[WIDTH-1] = decode_cache_chunk_i.uop[0];
+    for (int slot = 0; slot < WIDTH - 1; slot++) begin
+      joined_line.uop[slot] = join_tag_q.slot_valid[slot] ? join_uop_q[slot]
+                                                          : decode_cache_chunk_i.uop[0];
+    end
+    if (straddle_present) begin
+      joined_line.tag.slot_valid = {join_tag_q.slot_valid[WIDTH-2:0], 1'b1};
+      joined_line.tag.end_half = end_half_of(
+        join_tag_q.start.address[WINDOW_SHIFT-1:1],
+        decode_cache_chunk_i.end_address.address[WINDOW_SHIFT-1:1]
+      );
+    end
+  end
+
+  assign made_line = join_match ? joined_line : new_line;
+
+  assign make_line = chunk_taken & enabled & ~invalidate_i
+                   & (join_match | (~chunk_short & (|line_slots)
+                                    & ~new_line.tag.start.noncanonical));
   assign push_line = make_line & (fill_count_q != 2'd2);
 
   // --------------------------------------------------------------------------
@@ -499,6 +556,7 @@ module efe_uop_cache
       fill_compare_q        <= 1'b0;
       fill_ready_q          <= 1'b0;
       fill_way_q            <= '0;
+      join_valid_q          <= 1'b0;
     end else begin
 
       // L1 register
@@ -608,13 +666,28 @@ module efe_uop_cache
           fill_ready_q <= 1'b0;
         end
       end
+
+      // Held line
+      join_valid_q <= hold_line | (join_valid_q & ~chunk_taken & enabled & ~invalidate_i
+                                   & ~kill_i.valid);
     end
   end
 
   // Fill buffer payload
   always_ff @(posedge clk_i) begin
     if (push_line) begin
-      fill_q[fill_head_q^fill_count_q[0]] <= new_line;
+      fill_q[fill_head_q^fill_count_q[0]] <= made_line;
+    end
+  end
+
+  // The payload loads whenever a short chunk is presented, which keeps the
+  // queue's hold off its enables. No other short chunk comes before the held
+  // line's own next chunk, and join_valid_q alone marks a held line.
+  always_ff @(posedge clk_i) begin
+    if (decode_cache_chunk_i.valid && chunk_short) begin
+      join_pointer_q <= decode_cache_chunk_i.pointer;
+      join_tag_q     <= new_line.tag;
+      join_uop_q     <= new_line.uop[WIDTH-2:0];
     end
   end
 
