@@ -1,5 +1,5 @@
 // ============================================================================
-// efe_tb_fetch_tests.svh : straddle and micro-op cache enable tests
+// efe_tb_fetch_tests.svh : straddle, stream rate and cache enable tests
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -311,4 +311,180 @@ task automatic cache_disable();
   if (fills_enabled == 0) efe_fail("no line was filled while the micro-op cache was enabled");
   end_phases(toggles != 0);
   run_cycles(cycle_limit);
+endtask
+
+// ----------------------------------------------------------------------------
+// Stream path rate on windows with straddling last instructions
+// ----------------------------------------------------------------------------
+// One window per micro-op cache set, so every line of the loop stays cached
+localparam pc_t STREAM_CODE    = 64'h10_0000;
+localparam int  STREAM_WINDOWS = UOP_CACHE_SETS;
+localparam pc_t STREAM_END     = STREAM_CODE + 64'(STREAM_WINDOWS * WINDOW_BYTES);
+localparam int  STREAM_WARM    = 14000;
+localparam int  STREAM_CYCLES  = 2000;
+
+// Positions in the counter reads from 0x100
+localparam int COUNT_FRONTEND_REDIRECTS = 2;
+localparam int COUNT_CORE_REDIRECTS     = 3;
+localparam int COUNT_FLUSHES            = 4;
+localparam int COUNT_LOOKUPS            = 5;
+localparam int COUNT_HITS               = 6;
+localparam int COUNT_PATH_SWITCHES      = 9;
+localparam int COUNT_BUILD_UOPS         = 11;
+localparam int COUNT_RENAME_STALLS      = 13;
+
+// Instructions that start in each window, and the windows whose last
+// half-word starts a 32-bit instruction
+int unsigned stream_starts[STREAM_WINDOWS];
+bit          stream_straddles[STREAM_WINDOWS];
+
+function automatic int stream_window(pc_t pc);
+  return int'((pc - STREAM_CODE) >> WINDOW_SHIFT);
+endfunction
+
+// Straight code of c.addi rd, 0 and addi rd, rs, imm at equal chance, closed
+// by a jump back. Without straddles the last half-word of a window always
+// takes the 16-bit instruction.
+function automatic void build_stream_code(bit straddles);
+  logic [4:0] register;
+  bit         last_half;
+  foreach (stream_starts[i]) begin
+    stream_starts[i]    = 0;
+    stream_straddles[i] = 1'b0;
+  end
+  assembler.at = STREAM_CODE;
+  while (assembler.at < STREAM_END - 64'd8) begin
+    stream_starts[stream_window(assembler.at)]++;
+    last_half = efe_offset(assembler.at) == offset_t'(WINDOW_HALVES - 1);
+    register  = 5'(random.range(5, 15));
+    if (random.chance(500) || (last_half && !straddles)) begin
+      assembler.c_addi(register, 0);
+    end else begin
+      if (last_half) stream_straddles[stream_window(assembler.at)] = 1'b1;
+      assembler.addi(register, 5'(random.range(5, 15)), int'(random.below(4096)) - 2048);
+    end
+  end
+  stream_starts[stream_window(assembler.at)]++;
+  assembler.jal(5'd0, STREAM_CODE);
+endfunction
+
+task automatic stream_straddle();
+  logic [CSR_DATA_W-1:0] earlier[COUNTERS];
+  logic [CSR_DATA_W-1:0] later[COUNTERS];
+  logic [CSR_DATA_W-1:0] change[COUNTERS];
+  int unsigned           line_uops[$];
+  int unsigned           uops;
+  int unsigned           lines;
+  int unsigned           straddles;
+  int unsigned           left;
+  int unsigned           segment;
+  int unsigned           segment_uops;
+  longint unsigned       delivered;
+  longint unsigned       trips;
+  real                   expected;
+  real                   with_split;
+  real                   measured;
+  real                   phase_error;
+  real                   tolerance;
+  string                 text;
+
+  // +no_straddle gives code without straddles, to tell the loss of straddling
+  // windows from any other
+  directed_knobs();
+  efe_iss_clear_memory();
+  build_stream_code(!$test$plusargs("no_straddle"));
+
+  // Lines of each window: full ones, then the rest
+  uops      = 0;
+  straddles = 0;
+  foreach (stream_starts[i]) begin
+    left = stream_starts[i];
+    while (left > WIDTH) begin
+      line_uops.push_back(WIDTH);
+      left -= WIDTH;
+    end
+    line_uops.push_back(left);
+    uops += stream_starts[i];
+    straddles += stream_straddles[i];
+  end
+  lines      = line_uops.size();
+  expected   = real'(uops) / real'(lines);
+  with_split = real'(uops) / real'(lines + straddles);
+
+  // The interval holds whole trips and one run of the remaining lines, which
+  // can start at any line of the loop
+  segment     = STREAM_CYCLES % lines;
+  phase_error = 0.0;
+  for (int first = 0; first < lines; first++) begin
+    segment_uops = 0;
+    for (int i = 0; i < segment; i++) segment_uops += line_uops[(first + i) % lines];
+    if (real'(segment) * expected - real'(segment_uops) > phase_error) begin
+      phase_error = real'(segment) * expected - real'(segment_uops);
+    end
+  end
+
+  // Every cycle of the interval takes one line, so only the phase of the
+  // loop moves the rate. One line more is allowed for margin, far below the
+  // cost of an extra line in each straddling window.
+  tolerance = (phase_error + real'(WIDTH)) / real'(STREAM_CYCLES);
+
+  $display("stream code: %0d windows, %0d instructions, %0d lines, %0d straddling windows",
+           STREAM_WINDOWS, uops, lines, straddles);
+  if (!$test$plusargs("no_straddle") && 5 * straddles < STREAM_WINDOWS) begin
+    efe_fail($sformatf("only %0d of %0d windows straddle", straddles, STREAM_WINDOWS));
+  end
+
+  start_built_code(STREAM_CODE, STREAM_CODE, STREAM_CODE, STREAM_END);
+  run_cycles(STREAM_WARM);
+  if (directed_over()) begin
+    end_phases(1'b0);
+    return;
+  end
+
+  // Measured interval
+  read_counters(earlier);
+  core.count_pc = STREAM_CODE;
+  delivered     = core.delivered;
+  trips         = core.count_hits;
+  run_cycles(STREAM_CYCLES);
+  delivered  = core.delivered - delivered;
+  trips      = core.count_hits - trips;
+  read_counters(later);
+  if (directed_over()) begin
+    end_phases(1'b0);
+    return;
+  end
+
+  text = "";
+  foreach (change[i]) begin
+    change[i] = later[i] - earlier[i];
+    text      = {text, $sformatf(" %0d", change[i])};
+  end
+  $display("counters over %0d cycles of the stream code (0x100 to 0x170):%s", STREAM_CYCLES,
+           text);
+
+  // A build-path micro-op, a miss or a redirect means the loop was not
+  // streaming, so the rate below would measure something else
+  if (change[COUNT_BUILD_UOPS] != 0 || change[COUNT_LOOKUPS] != change[COUNT_HITS] ||
+      change[COUNT_PATH_SWITCHES] != 0) begin
+    efe_fail($sformatf("not on the stream path alone: %0d build-path micro-ops, %0d misses, %0d path switches",
+                       change[COUNT_BUILD_UOPS], change[COUNT_LOOKUPS] - change[COUNT_HITS],
+                       change[COUNT_PATH_SWITCHES]));
+  end
+  if (change[COUNT_FRONTEND_REDIRECTS] != 0 || change[COUNT_CORE_REDIRECTS] != 0 ||
+      change[COUNT_FLUSHES] != 0 || change[COUNT_RENAME_STALLS] != 0) begin
+    efe_fail($sformatf("not in steady state: %0d front-end redirects, %0d core redirects, %0d flushes, %0d rename stall cycles",
+                       change[COUNT_FRONTEND_REDIRECTS], change[COUNT_CORE_REDIRECTS],
+                       change[COUNT_FLUSHES], change[COUNT_RENAME_STALLS]));
+  end
+
+  measured = real'(delivered) / real'(STREAM_CYCLES);
+  $display("stream rate: %0d micro-ops in %0d cycles over %0d trips, %0d straddling windows",
+           delivered, STREAM_CYCLES, trips, straddles);
+  $display("stream rate: measured %.3f, expected %.3f, with one more line per straddling window %.3f, tolerance %.3f",
+           measured, expected, with_split, tolerance);
+  figure("stream path micro-ops per cycle, straddling windows",
+         $sformatf("%.3f", measured), $sformatf("%.3f", expected),
+         measured >= expected - tolerance);
+  end_phases(!directed_over());
 endtask

@@ -421,6 +421,7 @@ task automatic run_test();
     "straddle_latency": straddle_latency();
     "straddle_handout": straddle_handout();
     "cache_disable": cache_disable();
+    "stream_straddle": stream_straddle();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
