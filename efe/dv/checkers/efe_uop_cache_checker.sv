@@ -132,9 +132,10 @@ module efe_uop_cache_checker
   // whose micro-ops follow its own in the line and whose end ends the line. A
   // fault keeps the faulting micro-op out and ends the line at that
   // instruction's PC. A line with no micro-op or a flagged start is not made.
-  // The held part is dropped on a kill, including one in the cycle of the
-  // next chunk, on an invalidate, while the cache is disabled, and when the
-  // next chunk taken belongs to another block.
+  // The held part is dropped on a kill, on an invalidate, while the cache is
+  // disabled, and when the next chunk taken belongs to another block. The
+  // next chunk taken in the cycle of a kill is still joined, and a chunk that
+  // stops short in that cycle is not held.
   //
   // Expected lines wait as in the two-line fill buffer. A line made while two
   // wait is dropped by this count, and fill_dropped must match it.
@@ -254,7 +255,7 @@ module efe_uop_cache_checker
           block_ends.delete();
         end
       end else begin
-        if (kill_i.valid || (taken && held_valid && (chunk.pointer != held_pointer))) begin
+        if (taken && held_valid && (chunk.pointer != held_pointer)) begin
           held_valid = 1'b0;
         end
 
@@ -319,6 +320,9 @@ module efe_uop_cache_checker
               end
             end
           end
+        end
+        if (kill_i.valid) begin
+          held_valid = 1'b0;
         end
       end
 
