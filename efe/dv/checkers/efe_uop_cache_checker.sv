@@ -255,6 +255,13 @@ module efe_uop_cache_checker
           block_ends.delete();
         end
       end else begin
+        // Fetch sends nothing between a split block's two chunks
+        if (taken && held_valid && ((chunk.pointer != held_pointer) || !chunk.last || ($countones(
+            chunk.slot_valid
+          ) != 1))) begin
+          $error("chunk of block %0d (slots %b, last %b) follows the held first part of block %0d",
+                 chunk.pointer, chunk.slot_valid, chunk.last, held_pointer);
+        end
         if (taken && held_valid && (chunk.pointer != held_pointer)) begin
           held_valid = 1'b0;
         end
