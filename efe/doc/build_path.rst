@@ -79,9 +79,11 @@ Port                       Dir   Type                 Meaning
 A chunk holds the micro-ops of one block, slots filled from 0. Every chunk
 before a block's last is full, except a chunk that ends before a straddling
 last instruction held at F2 (section 5). That instruction then follows alone
-as the block's last chunk. A chunk on ``decode_queue_chunk_o`` is taken
-in a cycle with ``queue_build_hold_i`` low and stays unchanged while the hold
-is high, so the hold must come from a flop of the queue.
+as the block's last chunk. The micro-op cache joins the two into one line,
+so the lines filled from a block hold W micro-ops each, all but the block's
+last line full, and n instructions of a window fill ceil(n/W) lines. A chunk
+on ``decode_queue_chunk_o`` is taken or dropped by the queue in a cycle with
+``queue_build_hold_i`` low and stays unchanged while the hold is high.
 
 3. Window requests
 ==================
@@ -384,6 +386,3 @@ RTL. The block's timing figures come from ``make synth``.
   that is itself non-canonical, whose upper bits the block does not keep.
 * The bring-up tests do not cover privilege modes other than machine mode,
   or the stream path.
-* The top level does not drive ``ftq_fetch_end_i`` yet: the FTQ hands a
-  restart block over as one that reaches the window end and cuts it at the
-  check, so the input stays at its default.

@@ -14,7 +14,7 @@ requirements and the plan. Rows FR-1 to FR-5 are their findings, all fixed
 in the plan before the RTL was written. Rows ER-1 to ER-10 were found while
 the units were written and the first top-level runs were made, by the
 top-level testbench, the unit testbenches, the bound checkers and synthesis.
-Rows ER-11 to ER-15 were found later by directed cases at the ports, each
+Rows ER-11 to ER-16 were found later by directed cases at the ports, each
 of which failed before its fix.
 The table gives each failing case, its severity, the fix, and the test or
 run that covers it. A test named here is a line of
@@ -233,3 +233,18 @@ run that covers it. A test named here is a line of
      - A disabled cache writes no line and drops its fill buffer.
      - ``cache_disable`` (the fill and hit counters read around every
        toggle) and ``no_fill_disabled``.
+   * - ER-16
+     - With the fix of ER-13, a block whose last instruction straddles while
+       the next window is unanswered, the usual case with the micro-op cache
+       on, fills two lines: the instructions before the straddling one, and
+       that instruction alone. The stream path then reads one more line for
+       each such window, and straight code of mixed 16- and 32-bit
+       instructions runs at 4.646 and 4.407 micro-ops per cycle instead of
+       5.376 and 5.303 (large build).
+     - medium
+     - The micro-op cache holds the short chunk of a split block and joins
+       the block's next chunk into the same line, so every line before a
+       block's last is full.
+     - ``stream_straddle`` and the fill scoreboard of
+       ``efe_uop_cache_checker``, which compares every written line with
+       the line built from the taken chunks.

@@ -318,12 +318,24 @@ the block from the FTQ when P2 writes it.
 5.3 Fill
 --------
 
-Every chunk that ``efe_decode`` presents makes one line: it starts at the
-PC of the chunk's first micro-op and ends at the chunk's end address. A
-chunk with a fetch fault gives the line of the micro-ops before the faulting
-one, which ends at that instruction's PC. A line with no micro-op, a flagged
-start or a disabled cache is not made. Lines enter a fill buffer of two, and
-a line that finds the buffer full is dropped and counted.
+Every build chunk that the queue takes or drops (``queue_build_hold_i`` low)
+makes one line: it starts at the PC of the chunk's first micro-op and ends
+at the chunk's end address. The one exception is a chunk that ends before a
+straddling last instruction held at F2, the only chunk before a block's last
+that can be short. Its line waits in a join register, and the block's next
+chunk, which holds just that instruction, adds its micro-op in the first
+free slot and its end address. The two are written as one line. So n
+instructions of a block in one window fill ceil(n/W) lines, and every line
+before the block's last is full.
+
+A chunk with a fetch fault gives the line of the micro-ops before the
+faulting one, which ends at that instruction's PC. When the held instruction
+faults, the waiting line is written alone. A waiting line is dropped at a
+kill, an invalidate or a disable, and when the next chunk belongs to another
+block. The next chunk taken in a kill cycle is still joined, and a short
+chunk in that cycle is not kept. A line with no micro-op, a flagged start or
+a disabled cache is not made. Lines enter a fill buffer of two, and a line
+that finds the buffer full is dropped and counted.
 
 The oldest buffered line reads the tags of its set in an L0 cycle that no
 lookup uses, and L1 then chooses its way: a valid line with the same start
@@ -532,7 +544,9 @@ The bound checkers ``efe_ftq_checker``, ``efe_uop_cache_checker``,
 ``efe_uop_queue_checker`` and ``efe_top_checker`` assert pointer order and
 occupancy, restart priority, the port rules of redirects and commits,
 handouts outside kill cycles, fill-port exclusion, invalidation, no hit
-while disabled or flagged, one way per start, in-order merge, nothing
+while disabled or flagged, one way per start, every written line against
+the line that the fill rule (section 5.3) makes from the taken chunks, and
+no short line before a block's last, in-order merge, nothing
 written between a cut and its redirect, a gap-free output group in program
 order, a held group, and quiet outputs in reset. ``dv/checkers/efe_binds.sv``
 binds every unit's checker.

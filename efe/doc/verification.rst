@@ -170,6 +170,12 @@ Test                 Stimulus
                      ``CONTROL`` field at its reset value; ``UOP_CACHE_FILLS`` and
                      ``UOP_CACHE_HITS`` must not grow while the enable is clear, and lines
                      must be filled while it is set
+``stream_straddle``  straight code of ``c.addi`` and 32-bit ``addi`` at equal chance, one
+                     window per micro-op cache set, closed by a jump back, with a fifth or
+                     more of the windows ending in a straddling instruction; after 14,000
+                     cycles on the stream path alone, the micro-ops taken over 2,000
+                     cycles must reach the rate of ceil(n/W) lines per window of n
+                     instructions at one line per cycle
 ==================== =========================================================================
 
 The ``straddle_handout`` test builds its case from two code regions 2^25
@@ -312,7 +318,22 @@ The accuracy lines (``accuracy 181`` and ``accuracy 281``) measured no
 mispredict per run for the loop exits of trip count 4 and 16 and for the
 returns at call depth 32, on both builds.
 
-The last make test ran 47 lines and the last make regress 126 lines, and
+The ``stream_straddle`` lines (``stream_straddle 196`` and
+``stream_straddle 296``) give the stream path's micro-ops per cycle on code
+whose windows often end in a straddling instruction. The test allows for the
+loop's position at the ends of the interval and one line more. The table
+gives the last make test.
+
+========================================= ============= =============
+Figure                                    Large         Small
+========================================= ============= =============
+Windows, straddling windows               64, 27        32, 13
+Expected micro-ops per cycle              5.406         2.982
+Measured micro-ops per cycle              5.406         2.982
+With one more line per straddling window  4.465         2.429
+========================================= ============= =============
+
+The last make test ran 49 lines and the last make regress 126 lines, and
 every line passed.
 
 5. Cover points
