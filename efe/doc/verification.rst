@@ -219,8 +219,9 @@ and any other failure, a failure count above the 200 printed, or a missing
 result line fails it.
 
 Long runs of every random program under three seeds, with their storm and
-reset variants, storms over the compiled programs and more interrupt seeds,
-are in ``dv/tests/regress.list`` and run with make regress.
+reset variants, storms over the compiled programs, and more seeds of the
+interrupt and ``stream_straddle`` tests are in ``dv/tests/regress.list`` and
+run with make regress.
 
 3.1 Indirect calls
 ------------------
@@ -333,7 +334,7 @@ Measured micro-ops per cycle              5.406         2.982
 With one more line per straddling window  4.465         2.429
 ========================================= ============= =============
 
-The last make test ran 49 lines and the last make regress 126 lines, and
+The last make test ran 49 lines and the last make regress 132 lines, and
 every line passed.
 
 5. Cover points
