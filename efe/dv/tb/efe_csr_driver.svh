@@ -15,6 +15,7 @@ localparam logic [CSR_ADDRESS_W-1:0] CSR_FILLS_DROPPED      = 12'h140;
 localparam logic [CSR_ADDRESS_W-1:0] CSR_PATH_SWITCHES      = 12'h148;
 localparam logic [CSR_ADDRESS_W-1:0] CSR_STREAM_UOPS        = 12'h150;
 localparam logic [CSR_ADDRESS_W-1:0] CSR_BUILD_UOPS         = 12'h158;
+localparam logic [CSR_ADDRESS_W-1:0] CSR_RENAME_STALLS      = 12'h168;
 
 localparam logic [5:0] CONTROL_ALL        = 6'h3F;
 localparam logic [5:0] CONTROL_UOP_CACHE  = 6'h01;

@@ -323,15 +323,19 @@ localparam pc_t STREAM_END     = STREAM_CODE + 64'(STREAM_WINDOWS * WINDOW_BYTES
 localparam int  STREAM_WARM    = 14000;
 localparam int  STREAM_CYCLES  = 2000;
 
-// Positions in the counter reads from 0x100
-localparam int COUNT_FRONTEND_REDIRECTS = 2;
-localparam int COUNT_CORE_REDIRECTS     = 3;
-localparam int COUNT_FLUSHES            = 4;
-localparam int COUNT_LOOKUPS            = 5;
-localparam int COUNT_HITS               = 6;
-localparam int COUNT_PATH_SWITCHES      = 9;
-localparam int COUNT_BUILD_UOPS         = 11;
-localparam int COUNT_RENAME_STALLS      = 13;
+// Positions of counters in the reads of read_counters
+function automatic int counter_position(logic [CSR_ADDRESS_W-1:0] address);
+  return int'((address - CSR_BLOCKS_PREDICTED) >> 3);
+endfunction
+
+localparam int COUNT_FRONTEND_REDIRECTS = counter_position(CSR_FRONTEND_REDIRECTS);
+localparam int COUNT_CORE_REDIRECTS     = counter_position(CSR_CORE_REDIRECTS);
+localparam int COUNT_FLUSHES            = counter_position(CSR_FLUSHES);
+localparam int COUNT_LOOKUPS            = counter_position(CSR_UOP_CACHE_LOOKUPS);
+localparam int COUNT_HITS               = counter_position(CSR_UOP_CACHE_HITS);
+localparam int COUNT_PATH_SWITCHES      = counter_position(CSR_PATH_SWITCHES);
+localparam int COUNT_BUILD_UOPS         = counter_position(CSR_BUILD_UOPS);
+localparam int COUNT_RENAME_STALLS      = counter_position(CSR_RENAME_STALLS);
 
 // Instructions that start in each window, and the windows whose last
 // half-word starts a 32-bit instruction
