@@ -454,7 +454,9 @@ register of the unit and both table arrays match, and that the table read
 data match in the cycle after a lookup, the only cycle in which early
 recovery uses them. The registered read addresses may differ at other
 times. The proof covers the flop tables of the formal build. The macro
-tables of the large build were not proved.
+tables of the large build and the 1,024-entry flop tables of the small
+build were not proved. ``make mutants`` runs this target for every row that
+names it and counts the row as proved only when the proof passes.
 
 Row 25 inverted the flush condition of the recovery-in-progress register
 of ebr_resolve. The arbiter no longer has that register or a filter against

@@ -15,6 +15,7 @@ TREE = ["Makefile", "rtl", "dv", "formal", "sw"]
 MAX_WAIVED = 2
 REQUIRED_ROWS = 30
 TOOLS_DIR = Path.cwd().parent / "tools"
+PROOF_TARGET = "mutant-proofs"
 
 
 def read_table(path):
@@ -160,29 +161,51 @@ def main():
 
     # Rows whose test is in the regression list run, the others wait for it.
     # A waived row names "waived" as its test and carries its reason in the
-    # table header; at most two may be waived.
-    runnable, waiting, waived, gone = [], [], [], []
+    # table header; at most two may be waived. A row that names the proof
+    # target is proved equal to the design instead of running a test.
+    runnable, waiting, waived, gone, proofs = [], [], [], [], []
     for row in read_table(options.table):
         if options.ids is not None and row["id"] not in options.ids:
             continue
-        if row["test"] == "waived":
-            if line_present(Path.cwd(), row):
+        if row["test"] in ("waived", PROOF_TARGET):
+            if not line_present(Path.cwd(), row):
+                gone.append(row)
+            elif row["test"] == "waived":
                 waived.append(row)
             else:
-                gone.append(row)
+                proofs.append(row)
             continue
         lines = [line for line in listed if row["test"] and line.split()[1] == row["test"]]
         (runnable if lines else waiting).append((row, lines))
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} rows waived, at most {MAX_WAIVED} may be")
-    if not runnable:
+    if not runnable and not proofs:
         print(f"no mutant row has a test in the regression list ({len(waiting)} waiting)")
         print("0 killed, 0 survived")
         return 1
 
+    # The proof target proves every row that names it, each on a mutated copy
+    # of its files, and passes only when every proof ends in success
+    proved = 0
+    if proofs:
+        folder = build_dir / "proofs"
+        folder.mkdir(parents=True, exist_ok=True)
+        with open(folder / "make.log", "w") as log:
+            status = subprocess.run(["make", PROOF_TARGET, f"BUILD_DIR={folder.resolve()}"],
+                                    stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL).returncode
+        output = (folder / "make.log").read_text(errors="replace")
+        passes = output.count("successful proof")
+        outcome = "proved" if status == 0 and passes >= len(proofs) else "not proved"
+        proved = len(proofs) if outcome == "proved" else 0
+        for row in proofs:
+            print(f"{row['id']:>3} {outcome:12} {PROOF_TARGET:24} {row['file']}:{row['line']}",
+                  flush=True)
+
     # The unchanged tree must pass every test used, or a kill means nothing
     needed = sorted({line for _, lines in runnable for line in lines})
-    baseline = run_tests(Path.cwd(), build_dir / "baseline", needed, options, options.jobs)
+    baseline = run_tests(Path.cwd(), build_dir / "baseline", needed, options,
+                         options.jobs) if needed else []
     if any(outcome != "pass" for outcome in baseline):
         print(f"baseline fails, see {build_dir / 'baseline'}")
         print("0 killed, 0 survived")
@@ -217,12 +240,14 @@ def main():
     killed = counts.get("killed", 0)
     left = counts.get("line gone", 0) + counts.get("build error", 0) + len(gone)
     survived = len(runnable) - killed - (left - len(gone))
-    active = killed + survived + len(waived)
-    print(f"{killed} killed, {survived} survived, {len(waived)} waived, {left} left the table")
-    if active < REQUIRED_ROWS:
+    unproved = len(proofs) - proved
+    active = killed + survived + len(waived) + len(proofs)
+    print(f"{killed} killed, {proved} proved, {survived} survived, {unproved} not proved, "
+          f"{len(waived)} waived, {left} left the table")
+    if options.ids is None and active < REQUIRED_ROWS:
         print(f"only {active} rows remain, {REQUIRED_ROWS} are needed: draw more with draw.py")
         return 1
-    return 0 if survived == 0 and not waiting else 1
+    return 0 if survived == 0 and unproved == 0 and not waiting else 1
 
 
 if __name__ == "__main__":
