@@ -15,7 +15,12 @@ module efe_predict_checker
   input logic              ftq_predict_ready_i,
   input train_update_t     train_predict_update_i,
   input logic              train_predict_clearing_i,
-  input predict_events_t   predict_csr_events_o
+  input predict_events_t   predict_csr_events_o,
+
+  input logic [NEXT_BLOCK_ENTRIES-1:0]                       next_block_valid_q,
+  input logic [NEXT_BLOCK_ENTRIES-1:0]                       next_block_confident_q,
+  input logic [NEXT_BLOCK_ENTRIES-1:0][NEXT_BLOCK_TAG_W-1:0] next_block_tag_q,
+  input vpc_t [NEXT_BLOCK_ENTRIES-1:0]                       next_block_target_q
 );
 
   block_prediction_t block;
@@ -144,5 +149,120 @@ module efe_predict_checker
     csr_config_i.next_block
   ) |-> !train_predict_update_i.next_block_write)
   else $error("disabled next-block predictor trained");
+
+  // ==========================================================================
+  // Next-block table model
+  // ==========================================================================
+  // Every training write is applied to a model of the table by the rules of
+  // the next-block predictor. The table must hold the model's valid and
+  // confident bits, and its tag and next PC in every valid entry.
+  typedef struct packed {
+    logic                        valid;
+    logic                        confident;
+    logic [NEXT_BLOCK_TAG_W-1:0] tag;
+    vpc_t                        target;
+  } table_entry_t;
+
+  table_entry_t      [NEXT_BLOCK_ENTRIES-1:0] held;
+  table_entry_t      [NEXT_BLOCK_ENTRIES-1:0] model_q;
+  table_entry_t      [NEXT_BLOCK_ENTRIES-1:0] model_d;
+  next_block_entry_t                          trained;
+  int                                         differing_entry;
+  table_entry_t                               differing_held;
+  table_entry_t                               differing_model;
+
+  assign trained = train_predict_update_i.next_block_entry;
+
+  always_comb begin
+    for (int entry = 0; entry < NEXT_BLOCK_ENTRIES; entry++) begin
+      held[entry].valid     = next_block_valid_q[entry];
+      held[entry].confident = next_block_confident_q[entry];
+      held[entry].tag       = next_block_tag_q[entry];
+      held[entry].target    = next_block_target_q[entry];
+    end
+  end
+
+  always_comb begin
+    int   entry;
+    logic holds_tag;
+
+    // Allocation moves onto the lowest entry already holding the tag
+    entry = int'(train_predict_update_i.next_block_index);
+    if (train_predict_update_i.next_block_allocate) begin
+      for (int candidate = NEXT_BLOCK_ENTRIES - 1; candidate >= 0; candidate--) begin
+        if (model_q[candidate].valid && (model_q[candidate].tag == trained.tag)) begin
+          entry = candidate;
+        end
+      end
+    end
+    holds_tag = model_q[entry].valid && (model_q[entry].tag == trained.tag);
+
+    model_d   = model_q;
+    if (train_predict_update_i.next_block_write && train_predict_update_i.next_block_allocate
+        && !holds_tag) begin
+      model_d[entry].valid     = 1'b1;
+      model_d[entry].confident = 1'b0;
+      model_d[entry].tag       = trained.tag;
+      model_d[entry].target    = trained.target;
+    end else if (train_predict_update_i.next_block_write && holds_tag) begin
+      if (trained.valid && (trained.target == model_q[entry].target)) begin
+        model_d[entry].confident = 1'b1;
+      end else if (model_q[entry].confident) begin
+        model_d[entry].confident = 1'b0;
+      end else if (trained.valid) begin
+        model_d[entry].target = trained.target;
+      end else begin
+        model_d[entry].valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) model_q <= '0;
+    else model_q <= model_d;
+  end
+
+  // Lowest entry that differs from the model, or -1
+  always_comb begin
+    differing_entry = -1;
+    differing_held  = '0;
+    differing_model = '0;
+    for (int entry = NEXT_BLOCK_ENTRIES - 1; entry >= 0; entry--) begin
+      if ((held[entry].valid != model_q[entry].valid)
+          || (held[entry].confident != model_q[entry].confident)
+          || (model_q[entry].valid && ((held[entry].tag != model_q[entry].tag)
+          || (held[entry].target != model_q[entry].target)))) begin
+        differing_entry = entry;
+        differing_held  = held[entry];
+        differing_model = model_q[entry];
+      end
+    end
+  end
+
+  function automatic string describe(table_entry_t entry);
+    return $sformatf(
+      "valid %0b confident %0b tag %h next %h",
+      entry.valid,
+      entry.confident,
+      entry.tag,
+      entry.target.address
+    );
+  endfunction
+
+  next_block_table_as_trained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) differing_entry < 0)
+  else
+    $error(
+      "next-block entry %0d holds %s, trained to %s",
+      $sampled(
+        differing_entry
+      ),
+      describe(
+        $sampled(differing_held)
+      ),
+      describe(
+        $sampled(differing_model)
+      )
+    );
 
 endmodule : efe_predict_checker
