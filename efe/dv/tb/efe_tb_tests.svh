@@ -417,6 +417,7 @@ task automatic run_test();
     "interrupt", "noncanonical", "remap": built_loop(test_name);
     "accuracy": accuracy();
     "indirect_call": indirect_call();
+    "next_block_retarget": next_block_retarget();
     "fault_stop": fault_stop();
     "straddle_latency": straddle_latency();
     "straddle_handout": straddle_handout();

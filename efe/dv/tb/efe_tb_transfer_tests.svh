@@ -1,5 +1,5 @@
 // ============================================================================
-// efe_tb_transfer_tests.svh : indirect calls and fetch-fault stops
+// efe_tb_transfer_tests.svh : indirect calls, retargeted jumps and fault stops
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -231,5 +231,73 @@ task automatic fault_stop();
     efe_fail($sformatf("%0d fetch-fault traps flushed, expected %0d", core.trap_flushes,
                        FAULT_ROUNDS));
   end
+  end_phases(!directed_stopped);
+endtask
+
+// ----------------------------------------------------------------------------
+// Next-block retraining after a target change
+// ----------------------------------------------------------------------------
+// A two-block loop: an indirect jump through s6, then a block that counts down
+// and branches back to the jump. Each entry loads s6 with one of two such
+// count blocks. Once the jump's target has changed, the training rules leave
+// the jump's next-block entry holding the new target after two trainings, so
+// both taken branches are again held by the next-block predictor.
+localparam pc_t RETARGET_JUMP      = 64'h1_7000;
+localparam pc_t RETARGET_FIRST     = 64'h1_7100;
+localparam pc_t RETARGET_SECOND    = 64'h1_7200;
+localparam pc_t RETARGET_PROLOGUES = 64'h1_7800;
+
+function automatic pc_t build_retarget_entry(int index, pc_t target);
+  pc_t entry;
+  entry        = RETARGET_PROLOGUES + 64'(16 * index);
+  assembler.at = entry;
+  load_constant(REG_S6, target);
+  assembler.lui(REG_S1, TRIP_UPPER);
+  assembler.jal(5'd0, RETARGET_JUMP);
+  return entry;
+endfunction
+
+function automatic void build_retarget_count(pc_t at);
+  assembler.at = at;
+  assembler.addi(REG_S1, REG_S1, -1);
+  assembler.bne(REG_S1, 5'd0, RETARGET_JUMP);
+  assembler.jal(5'd0, assembler.at);
+endfunction
+
+// Two taken branches per trip
+task automatic retarget_phase(string name, int cycles);
+  real iterations;
+  real uops;
+  real lost;
+  if (directed_stopped) return;
+  throughput(name, RETARGET_JUMP, cycles, iterations, uops);
+  lost = (iterations > 0.0) ? (1.0 / iterations - 2.0) / 2.0 : 99.0;
+  figure($sformatf("cycles lost per taken branch, %s", name), $sformatf("%.2f", lost), "0",
+         lost <= 0.02);
+endtask
+
+task automatic next_block_retarget();
+  pc_t first_entry;
+  pc_t second_entry;
+
+  directed_knobs();
+  efe_iss_clear_memory();
+  assembler.at = RETARGET_JUMP;
+  assembler.addi(REG_A0, REG_A0, 1);
+  assembler.jalr(5'd0, REG_S6, 0);
+  build_retarget_count(RETARGET_FIRST);
+  build_retarget_count(RETARGET_SECOND);
+  first_entry  = build_retarget_entry(0, RETARGET_FIRST);
+  second_entry = build_retarget_entry(1, RETARGET_SECOND);
+
+  // Trained loop, after the clear walk
+  start_built_code(first_entry, first_entry, 64'h1_0000, 64'h2_0000);
+  run_cycles(6000);
+  retarget_phase("jump to its first target", 1000);
+
+  // Same jump to the other count block
+  if (!directed_stopped) flush_to(second_entry, second_entry, 1'b0);
+  run_cycles(1500);
+  retarget_phase("jump after its target changed", 1000);
   end_phases(!directed_stopped);
 endtask
