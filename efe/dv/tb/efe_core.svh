@@ -89,6 +89,9 @@ class efe_core;
   bit              refetch_requested;
   pc_t             refetch_pc;
   bit              hold_traps;
+  bit              hold_commits;
+  bit              commit_stop_armed;
+  pc_t             commit_stop_pc;
 
   // Redirect chosen this cycle, applied after the group is taken
   int              chosen_position;
@@ -708,6 +711,16 @@ class efe_core;
     end
   endfunction
 
+  // Every micro-op up to the stop micro-op can commit in this cycle
+  function bit stop_committable();
+    foreach (window[i]) begin
+      if (!window[i].correct || window[i].cycle >= efe_cycle || window[i].record.trap) return 1'b0;
+      if (window[i].resolve_cycle != 0 && !window[i].resolved) return 1'b0;
+      if (window[i].slot.pc == commit_stop_pc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function commit_t choose_commit(output efe_entry last, output bit flush_after);
     commit_t     commit = '0;
     int unsigned budget;
@@ -717,7 +730,10 @@ class efe_core;
     budget      = random.chance(knobs.commit_stall_permille) ? 0
                                                              : random.range(1, knobs.commit_width);
     // A refetch that the test asks for needs its micro-op uncommitted
-    if (refetch_requested) budget = 0;
+    if (refetch_requested || hold_commits) budget = 0;
+
+    // A stop commits up to its micro-op in one cycle and then holds commits
+    if (commit_stop_armed) budget = stop_committable() ? window.size() : 0;
     while (budget != 0 && window.size() != 0 && !program_done) begin
       entry = window[0];
       if (!entry.correct || entry.cycle >= efe_cycle || entry.record.trap) break;
@@ -728,6 +744,11 @@ class efe_core;
       budget--;
       if (entry.record.flush != FLUSH_NONE) begin
         flush_after = 1'b1;
+        break;
+      end
+      if (commit_stop_armed && entry.slot.pc == commit_stop_pc) begin
+        commit_stop_armed = 1'b0;
+        hold_commits      = 1'b1;
         break;
       end
     end

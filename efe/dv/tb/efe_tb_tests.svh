@@ -423,6 +423,7 @@ task automatic run_test();
     "straddle_handout": straddle_handout();
     "cache_disable": cache_disable();
     "stream_straddle": stream_straddle();
+    "whole_commit_flush": whole_commit_flush();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

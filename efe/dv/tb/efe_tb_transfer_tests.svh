@@ -1,5 +1,5 @@
 // ============================================================================
-// efe_tb_transfer_tests.svh : indirect calls, retargeted jumps and fault stops
+// efe_tb_transfer_tests.svh : calls, retargets, fault stops, flushed training
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -300,4 +300,99 @@ task automatic next_block_retarget();
   run_cycles(1500);
   retarget_phase("jump after its target changed", 1000);
   end_phases(!directed_stopped);
+endtask
+
+// ----------------------------------------------------------------------------
+// Flush after a whole commit
+// ----------------------------------------------------------------------------
+// Each round runs windows of additions into a window that starts with an
+// always-taken BEQ the prediction does not know, to a landing that jumps back
+// to it. The core commits everything up to the BEQ in one cycle, so the BEQ's
+// entry trains no earlier than one cycle per head window later, and flushes
+// to the landing before that with no commit in the flush's cycle. A flush
+// leaves a wholly committed entry as it is, so the BEQ trains taken and its
+// next record must be predicted taken to the landing.
+localparam pc_t WHOLE_BASE     = 64'h3_0000;
+localparam pc_t WHOLE_STRIDE   = 64'h840;
+localparam pc_t WHOLE_LANDING  = 64'h400;
+localparam int  WHOLE_ROUNDS   = 4;
+localparam int  WHOLE_HEAD[4]  = '{1, 2, 2, 3};
+localparam int  WHOLE_DELAY[4] = '{1, 1, 2, 3};
+
+function automatic void build_whole_round(pc_t head, pc_t branch, pc_t landing);
+  assembler.at = head;
+  while (assembler.at < branch) assembler.addi(REG_A0, REG_A0, 1);
+  assembler.beq(5'd0, 5'd0, landing);
+  while (assembler.at < branch + 64'(WINDOW_BYTES)) assembler.addi(REG_A1, REG_A1, 1);
+
+  assembler.at = landing;
+  while (assembler.at < landing + 64'(3 * WINDOW_BYTES) - 64'd4) begin
+    assembler.addi(REG_A2, REG_A2, 1);
+  end
+  assembler.jal(5'd0, branch);
+endfunction
+
+task automatic whole_commit_round(int round);
+  pc_t head;
+  pc_t branch;
+  pc_t landing;
+  int  waited;
+
+  if (directed_over()) return;
+  head    = WHOLE_BASE + 64'(round) * WHOLE_STRIDE;
+  branch  = head + 64'(WHOLE_HEAD[round] * WINDOW_BYTES);
+  landing = head + WHOLE_LANDING;
+  build_whole_round(head, branch, landing);
+
+  core.commit_stop_pc    = branch;
+  core.commit_stop_armed = 1'b1;
+  flush_to(head, head, 1'b0);
+  waited = 0;
+  while (core.commit_stop_armed && waited < 300 && !directed_over()) begin
+    @(posedge clk_i);
+    waited++;
+  end
+  if (core.commit_stop_armed) begin
+    if (waited >= 300) begin
+      efe_fail($sformatf("round %0d: the BEQ at 0x%016h not committable within 300 cycles",
+                         round, branch));
+    end
+    core.commit_stop_armed = 1'b0;
+    return;
+  end
+
+  // The flush restarts at the next instruction to commit, which is the landing
+  repeat (WHOLE_DELAY[round] - 1) @(posedge clk_i);
+  request_flush(landing, 1'b0);
+  while (core.flush_requested) @(posedge clk_i);
+  core.watch(branch, landing);
+  core.hold_commits = 1'b0;
+  run_cycles(200);
+  if (directed_over()) return;
+
+  $display("whole commit round %0d: %0d head windows, flush %0d cycles after the commit, BEQ predicted taken %0b to 0x%016h",
+           round, WHOLE_HEAD[round], WHOLE_DELAY[round], core.watch_first.record.predicted_taken,
+           core.watch_first.record.predicted_target);
+  if (core.watch_records == 0) begin
+    efe_fail($sformatf("round %0d: the BEQ at 0x%016h was not delivered after the flush", round,
+                       branch));
+  end else if (!core.watch_first.branch || !core.watch_first.record.predicted_taken ||
+               core.watch_first.record.predicted_target != landing) begin
+    efe_fail($sformatf("round %0d: BEQ at 0x%016h committed whole before the flush, predicted taken %0b to 0x%016h, expected taken to 0x%016h",
+                       round, branch, core.watch_first.record.predicted_taken,
+                       core.watch_first.record.predicted_target, landing));
+  end
+endtask
+
+task automatic whole_commit_flush();
+  directed_knobs();
+  efe_iss_clear_memory();
+  assembler.at = IDLE_LOOP;
+  assembler.jal(5'd0, IDLE_LOOP);
+  start_built_code(IDLE_LOOP, IDLE_LOOP, 64'h1_0000, 64'h4_0000);
+
+  // Clear walk first
+  run_cycles(6000);
+  for (int round = 0; round < WHOLE_ROUNDS; round++) whole_commit_round(round);
+  end_phases(!directed_over());
 endtask
