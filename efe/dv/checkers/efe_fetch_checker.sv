@@ -217,6 +217,85 @@ module efe_fetch_checker
   else $error("fetch not stopped after a fault");
 
   // ==========================================================================
+  // Window after a block that may straddle
+  // ==========================================================================
+  // The block taken last owes the window after its own while it may end with
+  // a straddling instruction: until its end has come, and after that when its
+  // last admitted offset is the window's last half-word. That window is read
+  // once, by an extra read or as the own window of a next block that follows
+  // sequentially.
+  logic         extra_read;
+  logic         handout_end_known;
+  offset_t      handout_end_offset;
+  logic         handout_ends_taken;
+  logic         owner_end_now;
+  logic         owner_valid_q;
+  ftq_pointer_t owner_pointer_q;
+  vpc_t         owner_window_next_q;
+  logic         owner_end_known_q;
+  logic         owner_ends_taken_q;
+  logic         window_owed_q;
+
+  assign extra_read = request_load && !block_taken;
+
+  // An end in the cycle of the take belongs to the block taken
+  always_comb begin
+    handout_end_known  = !ftq_fetch_block_i.end_pending;
+    handout_end_offset = ftq_fetch_block_i.end_offset;
+    handout_ends_taken = ftq_fetch_block_i.ends_taken;
+    if (ftq_fetch_block_i.end_pending && ftq_fetch_end_i.valid &&
+        ftq_fetch_end_i.pointer == ftq_fetch_block_i.pointer) begin
+      handout_end_known  = 1'b1;
+      handout_end_offset = ftq_fetch_end_i.end_offset;
+      handout_ends_taken = ftq_fetch_end_i.ends_taken;
+    end
+  end
+
+  assign owner_end_now = ftq_fetch_end_i.valid && owner_valid_q && !owner_end_known_q &&
+                         (ftq_fetch_end_i.pointer == owner_pointer_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q <= 1'b0;
+      window_owed_q <= 1'b0;
+    end else if (kill) begin
+      owner_valid_q <= 1'b0;
+      window_owed_q <= 1'b0;
+    end else if (block_taken) begin
+      owner_valid_q       <= 1'b1;
+      owner_pointer_q     <= ftq_fetch_block_i.pointer;
+      owner_window_next_q <= next_window(window_of(ftq_fetch_block_i.start));
+      owner_end_known_q   <= handout_end_known;
+      owner_ends_taken_q  <= handout_end_known && handout_ends_taken;
+      window_owed_q       <= !handout_end_known || (handout_end_offset == offset_t'(LAST_HALF));
+    end else begin
+      if (owner_end_now) begin
+        owner_end_known_q  <= 1'b1;
+        owner_ends_taken_q <= ftq_fetch_end_i.ends_taken;
+      end
+      window_owed_q <= window_owed_q && !extra_read &&
+                       !(owner_end_now && (ftq_fetch_end_i.end_offset != offset_t'(LAST_HALF)));
+    end
+  end
+
+  extra_read_owed :
+  assert property (extra_read |-> window_owed_q)
+  else $error("extra read after a block that cannot end with a straddling instruction");
+
+  extra_read_window :
+  assert property (extra_read |=> fetch_memory_request_o.address == vpc_full(
+    owner_window_next_q
+  ) && fetch_memory_request_o.noncanonical == owner_window_next_q.noncanonical)
+  else $error("extra read of another window than the one after its block");
+
+  // Until its end has come the block counts as not taken
+  owed_window_next_block :
+  assert property (block_taken && window_owed_q |-> ftq_fetch_block_i.pointer == ftq_next(
+    owner_pointer_q
+  ) && ftq_fetch_block_i.start == owner_window_next_q && !owner_ends_taken_q)
+  else $error("block taken before the window owed by the block before it was read");
+
+  // ==========================================================================
   // Straddling last instruction
   // ==========================================================================
   // Only a block whose one remaining start is a straddling instruction waits
