@@ -30,6 +30,12 @@ class efe_memory;
   longint unsigned prefetches;
   longint unsigned outstanding_peak;
 
+  // Directed tests: cycles in which requests are refused, and the addresses
+  // of the requests taken while the log is on
+  int unsigned     refuse_cycles;
+  bit              log_requests;
+  pc_t             request_log[$];
+
   function new(efe_knobs knobs, efe_random random);
     this.knobs  = knobs;
     this.random = random;
@@ -43,7 +49,9 @@ class efe_memory;
   function void reset();
     pending.delete();
     forget_windows();
-    due_floor = 0;
+    due_floor     = 0;
+    refuse_cycles = 0;
+    log_requests  = 1'b0;
   endfunction
 
   function window_t window_bytes(longint physical);
@@ -68,6 +76,10 @@ class efe_memory;
 
   // Ready for this cycle's request
   function logic ready();
+    if (refuse_cycles != 0) begin
+      refuse_cycles--;
+      return 1'b0;
+    end
     return !random.chance(knobs.memory_stall_permille);
   endfunction
 
@@ -110,6 +122,7 @@ class efe_memory;
       if (request.privilege == privilege_e'(2'd2)) begin
         efe_fail("fetch request with the reserved privilege encoding");
       end
+      if (log_requests) request_log.push_back(request.address);
       taken              = new();
       taken.address      = request.address;
       taken.noncanonical = request.noncanonical;

@@ -124,6 +124,13 @@ class efe_assembler;
     word({offset[12], offset[10:5], rs2, rs1, 3'b001, offset[4:1], offset[11], 7'h63});
   endfunction
 
+  function void c_j(pc_t target);
+    logic [11:0] offset;
+    offset = 12'(target - at);
+    half({3'b101, offset[11], offset[4], offset[9:8], offset[10], offset[6], offset[7], offset[3:1],
+          offset[5], 2'b01});
+  endfunction
+
   function void jal(logic [4:0] rd, pc_t target);
     logic [20:0] offset;
     offset = 21'(target - at);

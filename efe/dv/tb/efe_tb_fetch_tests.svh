@@ -492,3 +492,136 @@ task automatic stream_straddle();
          measured >= expected - tolerance);
   end_phases(!directed_over());
 endtask
+
+// ----------------------------------------------------------------------------
+// Block ends that come after the handover
+// ----------------------------------------------------------------------------
+// Two loops run with the micro-op cache off. The first jumps back at offset
+// 1, so its block cannot straddle. The second ends its first window with c.j
+// to the next window, which ends the block taken on its last half-word.
+localparam pc_t LATE_SHORT        = 64'h3_0000;
+localparam pc_t LATE_TAKEN        = 64'h3_1000;
+localparam pc_t LATE_TAKEN_TARGET = LATE_TAKEN + 64'(WINDOW_BYTES);
+localparam int  LATE_REFUSED      = 6;
+localparam int  LATE_ROUNDS       = 4;
+localparam int  LATE_ROUND_CYCLES = 60;
+localparam int  LATE_TRAIN_CYCLES = 600;
+
+// First block after each restart, taken by fetch before its end came
+ftq_pointer_t    late_pointer;
+bit              late_waiting;
+longint unsigned late_ends;
+longint unsigned late_end_cycle;
+offset_t         late_end_offset;
+logic            late_ends_taken;
+
+always @(posedge clk_i) begin
+  if (!rst_ni || u_top.u_fetch.ftq_kill_i.valid) begin
+    late_waiting <= 1'b0;
+  end else begin
+    if (late_waiting && u_top.u_fetch.ftq_fetch_end_i.valid &&
+        u_top.u_fetch.ftq_fetch_end_i.pointer == late_pointer) begin
+      late_ends++;
+      late_end_cycle  = efe_cycle;
+      late_end_offset = u_top.u_fetch.ftq_fetch_end_i.end_offset;
+      late_ends_taken = u_top.u_fetch.ftq_fetch_end_i.ends_taken;
+      late_waiting <= 1'b0;
+    end
+    if (u_top.u_fetch.ftq_fetch_block_i.valid && u_top.u_fetch.fetch_ftq_ready_o &&
+        u_top.u_fetch.ftq_fetch_block_i.end_pending &&
+        !(u_top.u_fetch.ftq_fetch_end_i.valid &&
+          u_top.u_fetch.ftq_fetch_end_i.pointer == u_top.u_fetch.ftq_fetch_block_i.pointer)) begin
+      late_waiting <= 1'b1;
+      late_pointer <= u_top.u_fetch.ftq_fetch_block_i.pointer;
+    end
+  end
+end
+
+function automatic void build_late_loops();
+  assembler.at = LATE_SHORT;
+  assembler.c_addi(REG_GP, 1);
+  assembler.jal(5'd0, LATE_SHORT);
+  assembler.pad_to(LATE_SHORT + 64'(2 * WINDOW_BYTES));
+
+  assembler.at = LATE_TAKEN;
+  for (int i = 0; i < WINDOW_HALVES - 1; i++) assembler.c_addi(REG_GP, 1);
+  assembler.c_j(LATE_TAKEN_TARGET);
+  assembler.c_addi(REG_GP, 1);
+  assembler.jal(5'd0, LATE_TAKEN);
+  assembler.pad_to(LATE_TAKEN_TARGET + 64'(WINDOW_BYTES));
+endfunction
+
+// Flush to the loop and log the requests taken. The first block's end comes
+// in cycle 3, so refusing cycles 1 to 6 moves the choice of the second
+// request past it.
+task automatic late_round(pc_t loop, offset_t end_offset, output pc_t requests[$]);
+  longint unsigned ends;
+  longint unsigned flush_cycle;
+  ends = late_ends;
+  flush_to(loop, loop, 1'b0);
+  flush_cycle          = efe_cycle;
+  memory.refuse_cycles = LATE_REFUSED;
+  memory.request_log.delete();
+  memory.log_requests = 1'b1;
+  run_cycles(LATE_ROUND_CYCLES);
+  memory.log_requests = 1'b0;
+  requests = memory.request_log;
+  if (late_ends != ends + 1 || late_end_cycle > flush_cycle + LATE_REFUSED ||
+      late_end_offset != end_offset || !late_ends_taken) begin
+    efe_fail($sformatf(
+             "loop 0x%016h: the first block did not get its end (offset %0d, taken) after the handover and while its request was refused",
+             loop, end_offset));
+  end
+endtask
+
+task automatic late_end();
+  pc_t requests[$];
+  pc_t expected[3];
+  bit  finished;
+
+  directed_knobs();
+  efe_iss_clear_memory();
+  build_late_loops();
+  start_built_code(LATE_SHORT, LATE_SHORT, LATE_SHORT, LATE_TAKEN_TARGET + 64'(WINDOW_BYTES));
+  write_control(CONTROL_ALL & ~CONTROL_UOP_CACHE);
+
+  // The clear walk ends and the jump is trained
+  run_cycles(6000);
+
+  // A block that ends before its last half-word owes no window after its own
+  finished = 1'b0;
+  for (int round = 0; round < LATE_ROUNDS && !directed_over(); round++) begin
+    late_round(LATE_SHORT, offset_t'(1), requests);
+    if (requests.size() == 0 || requests[0] != LATE_SHORT) begin
+      efe_fail($sformatf("short loop round %0d: first request is not the loop's window", round));
+    end
+    foreach (requests[i]) begin
+      if (requests[i] != LATE_SHORT) begin
+        efe_fail($sformatf("short loop round %0d: request %0d reads 0x%016h, expected only 0x%016h",
+                           round, i, requests[i], LATE_SHORT));
+        break;
+      end
+    end
+  end
+
+  // A block that ends taken on its last half-word gets an extra read of the
+  // next window before the target's own read of it
+  flush_to(LATE_TAKEN, LATE_TAKEN, 1'b0);
+  run_cycles(LATE_TRAIN_CYCLES);
+  expected = '{LATE_TAKEN, LATE_TAKEN_TARGET, LATE_TAKEN_TARGET};
+  for (int round = 0; round < LATE_ROUNDS && !directed_over(); round++) begin
+    late_round(LATE_TAKEN, offset_t'(WINDOW_HALVES - 1), requests);
+    foreach (expected[i]) begin
+      if (requests.size() <= i || requests[i] != expected[i]) begin
+        efe_fail($sformatf("taken loop round %0d: request %0d reads 0x%016h, expected 0x%016h",
+                           round, i, (requests.size() > i) ? requests[i] : '0, expected[i]));
+        break;
+      end
+    end
+    if (round == LATE_ROUNDS - 1 && !directed_over()) finished = 1'b1;
+  end
+
+  $display("cover: first blocks whose end came after the handover %0d", late_ends);
+  end_phases(finished);
+  run_cycles(cycle_limit);
+endtask

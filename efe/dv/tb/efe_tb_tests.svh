@@ -424,6 +424,7 @@ task automatic run_test();
     "cache_disable": cache_disable();
     "stream_straddle": stream_straddle();
     "whole_commit_flush": whole_commit_flush();
+    "late_end": late_end();
     default: efe_fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
