@@ -28,7 +28,10 @@ module efe_ftq_checker
   input ftq_pointer_t       free_q,
   input ftq_pointer_t       train_q,
   input logic               write_block,
-  input logic               full
+  input logic               full,
+  input logic               core_valid,
+  input offset_t            redirect_offset,
+  input ftq_learn_t         cut_base
 );
 
   default clocking checker_clock @(posedge clk_i);
@@ -118,6 +121,45 @@ module efe_ftq_checker
     train_q, core_ftq_commit_i.ftq_pointer
   ) < delivered)
   else $error("commit names an entry not yet delivered");
+
+  // ==========================================================================
+  // Learned transfers at a core redirect
+  // ==========================================================================
+  // A redirect names a delivered micro-op, and the check reported every
+  // delivered transfer before or with it, so a named transfer is already
+  // learned with the redirect's kind and length unless two come before it.
+  logic named_learned;
+  logic named_matches;
+  int   learned_before;
+
+  always_comb begin
+    named_learned  = 1'b0;
+    named_matches  = 1'b0;
+    learned_before = 0;
+    for (int index = 0; index < BRANCH_SLOTS; index++) begin
+      if (ACTUAL_COUNT_W'(index) < cut_base.actual_count) begin
+        if (cut_base.actual[index].offset < redirect_offset) begin
+          learned_before++;
+        end
+        if (cut_base.actual[index].offset == redirect_offset) begin
+          named_learned = 1'b1;
+          named_matches = (cut_base.actual[index].kind == core_ftq_redirect_i.kind)
+                        && (cut_base.actual[index].compressed == core_ftq_redirect_i.compressed);
+        end
+      end
+    end
+  end
+
+  named_transfer_learned :
+  assert property (core_valid && !core_ftq_redirect_i.inclusive
+                   && (core_ftq_redirect_i.kind != KIND_NONE) |->
+                   named_learned || (learned_before == BRANCH_SLOTS))
+  else $error("redirect names a transfer that the check never reported");
+
+  named_transfer_agrees :
+  assert property (core_valid && !core_ftq_redirect_i.inclusive
+                   && (core_ftq_redirect_i.kind != KIND_NONE) && named_learned |-> named_matches)
+  else $error("learned transfer differs from the redirect in kind or length");
 
   // ==========================================================================
   // Handouts
