@@ -16,6 +16,9 @@ import time
 from pathlib import Path
 
 TREE = ["Makefile", "rtl", "dv", "sw"]
+# Models of the macros that a build's RTL instantiates, read by a proof as
+# black boxes of the same ports
+MACRO_LISTS = {"large": ["dv/macros.f"]}
 MAX_WAIVED = 2
 REQUIRED_ROWS = 30
 WAIVER = re.compile(r"^#\s*Waived row (\d+):\s*\S")
@@ -204,21 +207,37 @@ def harnesses(tree):
     return sorted((tree / "dv" / "mutants").glob("*.sv"))
 
 
+def list_names(path):
+    return [name.strip() for name in path.read_text().splitlines()
+            if name.strip() and not name.strip().startswith(("#", "//"))]
+
+
+def black_box(path):
+    """The module header of a macro model with an empty body."""
+    header = re.search(r"^module\s+\w+\s*\(.*?\);", path.read_text(), re.MULTILINE | re.DOTALL)
+    if not header:
+        raise SystemExit(f"no module header in {path}")
+    return f"(* blackbox *)\n{header.group(0)}\nendmodule\n\n"
+
+
 def prove_row(original, tree, folder, row, tops, options):
     """Proves the mutant tree equal to the original on the row's build with
     eqy, one run per module. Only runs that end and report success prove."""
-    file_list = original / "rtl" / f"{row['build']}.f"
-    if not file_list.is_file() or not tops:
+    lists = [original / "rtl" / f"{row['build']}.f"]
+    macro_lists = [original / name for name in MACRO_LISTS.get(row["build"], [])]
+    if not all(path.is_file() for path in lists + macro_lists) or not tops:
         return "not proved"
-    names = [name.strip() for name in file_list.read_text().splitlines()
-             if name.strip() and not name.strip().startswith(("#", "//"))]
+    names = [name for path in lists for name in list_names(path)]
+    macros = [original / name for path in macro_lists for name in list_names(path)]
     for top in tops:
         proof = folder / f"proof_{top}"
         shutil.rmtree(proof, ignore_errors=True)
         proof.mkdir(parents=True)
+        stubs = proof / "macro_stubs.sv"
+        stubs.write_text("".join(black_box(path) for path in macros))
         sections = []
         for section, root in (("gold", original), ("gate", tree)):
-            paths = [root / name for name in names] + harnesses(root)
+            paths = [root / name for name in names] + harnesses(root) + ([stubs] if macros else [])
             files = " ".join(str(path.resolve()) for path in paths)
             sections.append(f"[{section}]\nread_slang {files} --top {top}\nprep -top {top}\n")
         sections.append("[strategy sat]\nuse sat\ndepth 5\n")
