@@ -15,7 +15,7 @@ BLOCKS := ebr els efe
 CHECKS         := lint elab mutants test coverage formal
 CHECKS_ebr     := lint elab mutants test coverage formal
 CHECKS_els     := lint elab mutants test coverage formal
-CHECKS_efe     := lint elab test
+CHECKS_efe     := lint elab mutants test
 
 # The simulation checks of the blocks run side by side, each block's in
 # order, so that one block's serial tail overlaps another's parallel work.

@@ -548,8 +548,15 @@ while disabled or flagged, one way per start, every written line against
 the line that the fill rule (section 5.3) makes from the taken chunks, and
 no short line before a block's last, in-order merge, nothing
 written between a cut and its redirect, a gap-free output group in program
-order, a held group, and quiet outputs in reset. ``dv/checkers/efe_binds.sv``
-binds every unit's checker.
+order, a held group, and quiet outputs in reset. The FTQ checker also
+asserts that a core redirect names a transfer that the branch check has
+already reported, with the redirect's kind and length. The fetch checker
+asserts that an extra read follows only a block that may still end with a
+straddling instruction, reads the window after it, and that no other block
+is taken while that window is owed. The predict checker applies the
+training rules of the next-block predictor to a model of its table and
+compares every entry with it. ``dv/checkers/efe_binds.sv`` binds every
+unit's checker.
 
 The bring-up test ``dv/unit/delivery/efe_delivery_tb.sv`` runs ``efe_top``
 with all checkers bound on a loop of mixed 16- and 32-bit instructions closed

@@ -126,57 +126,74 @@ Watchdog                       a commit at least every 5,000 cycles
 The tests are named lines in ``dv/tests/regression.list``, which make test
 runs on both builds. The table lists them.
 
-==================== =========================================================================
-Test                 Stimulus
-==================== =========================================================================
-``random``           a random program of the reference generator (16- and 32-bit
-                     instructions, every kind of control transfer), default rates
-``program``          a compiled program (recursion, jump table, pointer chasing, loop nest
-                     across windows, privilege modes, Sv39 translation, code rewritten
-                     before FENCE.I), default rates
-``storm``            as random, with early recoveries, refetches, quiet flushes and
-                     invalidates several times as often and more misses
-``reset``            as random, with resets of 1 to 5 cycles in mid-traffic; after each
-                     the core flushes to the next instruction to commit
-``interrupt``        a built loop with a call, a data-dependent branch and mixed lengths,
-                     with interrupts taken before random correct-path instructions and
-                     returned from by MRET
-``noncanonical``     a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
-                     the canonical range, where a 32-bit instruction straddles into the
-                     non-canonical half
-``remap``            a supervisor-mode loop on a page that the memory side maps to one of
-                     two physical pages with different code at every SFENCE.VMA, reached
-                     by ECALL and a machine-mode handler
-``measure``          the target measurements of section 4 on built loops
-``accuracy``         loops of trip count 4 and 16 inside an outer loop, and a recursion
-                     32 calls deep, after training; the loop exits and the returns must
-                     be predicted (at most 0.02 mispredicts per run)
-``indirect_call``    indirect calls with one callee each, in built loops (section 3.1)
-``fault_stop``       a fetch fault predicted into cached code (section 3.2)
-``straddle_latency`` flushes with invalidate, 40 cycles apart, into three windows whose last
-                     half-word starts a 32-bit instruction, at the next-to-last, the middle
-                     and the first half-word (offsets 14, 7 and 0 in the large build, 6, 3
-                     and 0 in the small), the same flushes into windows without that
-                     instruction, and flushes to a straddling first instruction, four
-                     rounds; the first micro-op must be at the output in cycle 7, and in
-                     cycle 8 for the straddling first instruction
-``straddle_handout`` a block whose predicted taken slot lies inside a 32-bit instruction that
-                     straddled in from the block before (below); it must deliver nothing and
-                     be followed by a front-end redirect to its first instruction and the
-                     correct stream
-``cache_disable``    straight code with 30 % compressed instructions over twice the windows
-                     that the micro-op cache holds, default rates, with ``UOP_CACHE_ENABLE``
-                     cleared for 20 to 60 cycles after every 20 to 200 and every other
-                     ``CONTROL`` field at its reset value; ``UOP_CACHE_FILLS`` and
-                     ``UOP_CACHE_HITS`` must not grow while the enable is clear, and lines
-                     must be filled while it is set
-``stream_straddle``  straight code of ``c.addi`` and 32-bit ``addi`` at equal chance, one
-                     window per micro-op cache set, closed by a jump back, with a fifth or
-                     more of the windows ending in a straddling instruction; after 14,000
-                     cycles on the stream path alone, the micro-ops taken over 2,000
-                     cycles must reach the rate of ceil(n/W) lines per window of n
-                     instructions at one line per cycle
-==================== =========================================================================
+======================== =========================================================================
+Test                     Stimulus
+======================== =========================================================================
+``random``               a random program of the reference generator (16- and 32-bit
+                         instructions, every kind of control transfer), default rates
+``program``              a compiled program (recursion, jump table, pointer chasing, loop nest
+                         across windows, privilege modes, Sv39 translation, code rewritten
+                         before FENCE.I), default rates
+``storm``                as random, with early recoveries, refetches, quiet flushes and
+                         invalidates several times as often and more misses
+``reset``                as random, with resets of 1 to 5 cycles in mid-traffic; after each
+                         the core flushes to the next instruction to commit
+``interrupt``            a built loop with a call, a data-dependent branch and mixed lengths,
+                         with interrupts taken before random correct-path instructions and
+                         returned from by MRET
+``noncanonical``         a built loop that jumps to 0x1234_0000_0000_0100 and to the top of
+                         the canonical range, where a 32-bit instruction straddles into the
+                         non-canonical half
+``remap``                a supervisor-mode loop on a page that the memory side maps to one of
+                         two physical pages with different code at every SFENCE.VMA, reached
+                         by ECALL and a machine-mode handler
+``measure``              the target measurements of section 4 on built loops
+``accuracy``             loops of trip count 4 and 16 inside an outer loop, and a recursion
+                         32 calls deep, after training; the loop exits and the returns must
+                         be predicted (at most 0.02 mispredicts per run)
+``indirect_call``        indirect calls with one callee each, in built loops (section 3.1)
+``fault_stop``           a fetch fault predicted into cached code (section 3.2)
+``straddle_latency``     flushes with invalidate, 40 cycles apart, into three windows whose last
+                         half-word starts a 32-bit instruction, at the next-to-last, the middle
+                         and the first half-word (offsets 14, 7 and 0 in the large build, 6, 3
+                         and 0 in the small), the same flushes into windows without that
+                         instruction, and flushes to a straddling first instruction, four
+                         rounds; the first micro-op must be at the output in cycle 7, and in
+                         cycle 8 for the straddling first instruction
+``straddle_handout``     a block whose predicted taken slot lies inside a 32-bit instruction that
+                         straddled in from the block before (below); it must deliver nothing and
+                         be followed by a front-end redirect to its first instruction and the
+                         correct stream
+``cache_disable``        straight code with 30 % compressed instructions over twice the windows
+                         that the micro-op cache holds, default rates, with ``UOP_CACHE_ENABLE``
+                         cleared for 20 to 60 cycles after every 20 to 200 and every other
+                         ``CONTROL`` field at its reset value; ``UOP_CACHE_FILLS`` and
+                         ``UOP_CACHE_HITS`` must not grow while the enable is clear, and lines
+                         must be filled while it is set
+``stream_straddle``      straight code of ``c.addi`` and 32-bit ``addi`` at equal chance, one
+                         window per micro-op cache set, closed by a jump back, with a fifth or
+                         more of the windows ending in a straddling instruction; after 14,000
+                         cycles on the stream path alone, the micro-ops taken over 2,000
+                         cycles must reach the rate of ceil(n/W) lines per window of n
+                         instructions at one line per cycle
+``next_block_retarget``  a two-block loop whose first block ends in an indirect jump, trained
+                         for 6,000 cycles, then flushed into an entry that changes the jump's
+                         target; before and after the change, both taken branches must cost no
+                         prediction cycle (at most 0.02 cycles lost per taken branch)
+``whole_commit_flush``   four rounds of straight code into a window that starts with an
+                         always-taken BEQ the predictor does not know; the core commits up to
+                         the BEQ in one cycle and flushes to its target 1 to 3 cycles later,
+                         before the BEQ's FTQ entry trains, with no commit in the flush cycle;
+                         the BEQ's next branch record must be predicted taken to its target
+``late_end``             with the micro-op cache off, four flushes into each of two trained
+                         loops while the memory side refuses requests in cycles 1 to 6 after
+                         the flush, so that the first block's end reaches fetch after its
+                         handover; after a loop that jumps back at offset 1 no request may read
+                         the next window, and after a loop whose first window ends in a taken
+                         ``c.j`` to the next window the first three requests must read the
+                         loop's window, the next window as the extra read, and the target's
+                         own window
+======================== =========================================================================
 
 The ``straddle_handout`` test builds its case from two code regions 2^25
 bytes apart (0x1_0000 and 0x201_0000), which share every predictor row and
@@ -220,8 +237,9 @@ result line fails it.
 
 Long runs of every random program under three seeds, with their storm and
 reset variants, storms over the compiled programs, and more seeds of the
-interrupt and ``stream_straddle`` tests are in ``dv/tests/regress.list`` and
-run with make regress.
+interrupt, ``stream_straddle``, ``next_block_retarget``, ``whole_commit_flush``
+and ``late_end`` tests are in ``dv/tests/regress.list`` and run with make
+regress.
 
 3.1 Indirect calls
 ------------------
@@ -334,7 +352,7 @@ Measured micro-ops per cycle              5.406         2.982
 With one more line per straddling window  4.465         2.429
 ========================================= ============= =============
 
-The last make test ran 49 lines and the last make regress 132 lines, and
+The last make test ran 55 lines and the last make regress 150 lines, and
 every line passed.
 
 5. Cover points
@@ -373,7 +391,59 @@ invalidate (section 3). The directed accuracy test of an indirect target that
 follows the last branch directions is not written. A predicted return target
 is not checked against a return-stack model.
 
-7. Unit testbenches
+No check compares the FTQ's training records with a model of the commits,
+redirects and flushes. ``whole_commit_flush`` covers only the flush after a
+whole commit. The predict checker's next-block model starts from the
+training writes, so how the training unit forms those writes is checked
+only through the measured rates. At the top level at most one block at a
+time waits for its late end, so an end that names an older block than the
+last one taken never reaches fetch.
+
+7. Mutants
+==========
+
+``dv/mutants/mutants.csv`` holds the block's deliberate test bugs, one-line
+faults drawn across the units, each with the regression line that must
+catch it. make mutants applies each row to a copy of the tree and runs its
+line there on the simulator, after checking that every line used passes on
+the unchanged tree. A row is killed when its line fails by a testbench
+check, an assertion or the cycle watchdog. A build error or a time-out is
+no kill. The target fails on a survivor, a row without a test, an
+unproved row, a missing reason for a waiver or more than two waivers, and
+when fewer than 30 rows remain after the rows that do not build or whose
+line is gone.
+
+No row's fault has been rewritten or redrawn. Row 24's line was rewritten
+when the branch check learned to tell a JAL call from a JALR call, so row
+31 was drawn after it, and row 32 puts row 24's fault back on the line that
+now does its job. Four rows once survived every line of the regression on
+the large build and the random, accuracy, measure and storm lines on the
+small build. The table lists how each is handled now.
+
+==== =========================================== =========================================
+Row  Fault                                       Caught by
+==== =========================================== =========================================
+8    fetch takes a late block end for the wrong  ``late_end``, and the fetch checker's
+     block                                       rules for the window owed after a block
+12   a flush forgets that the last commit took   ``whole_commit_flush``
+     its FTQ entry whole
+15   a branch added to a learning record by a    waived (below)
+     core redirect is always compressed
+18   the next-block training compare is          ``next_block_retarget``, and the predict
+     inverted                                    checker's model of the next-block table
+==== =========================================== =========================================
+
+Row 15 is waived. Its line runs only when a core redirect names a control
+transfer that the branch check never reported for its FTQ entry. The core
+names only delivered micro-ops, and the branch check reports every
+delivered transfer, up to two per block, no later than the cycle of the
+redirect, so the line cannot run under the port rules. The FTQ checker
+asserts in every test that a named transfer is already learned with the
+redirect's kind and length. The line is not equal to the design at the
+FTQ's own ports, so the equivalence checker cannot prove it, and a
+top-level proof of its reachability was not attempted.
+
+8. Unit testbenches
 ===================
 
 The decoder and the direction predictor have testbenches of their own, each
@@ -398,7 +468,7 @@ File                                            Contents
 ``dv/unit/known_failures.list``                 failures of open cases
 =============================================== ===========================================
 
-7.1 Decoder
+8.1 Decoder
 -----------
 
 ``efe_decode`` receives aligned chunks of 1 to W instructions at random
@@ -424,7 +494,7 @@ compared with micro-ops written from section 4 of the interface
 specification, and a difference is reported for each decoder apart. The
 bound checker ``efe_decode_checker`` runs in every run.
 
-7.2 Direction predictor
+8.2 Direction predictor
 -----------------------
 
 ``efe_direction_model.sv`` models the unit cycle by cycle from section 3 of
@@ -467,7 +537,7 @@ Random         40,000 cycles: 24 block contexts sharing some PCs and folds, adva
                cycle, so that its read is forwarded.
 ============== ============================================================================
 
-7.3 Results
+8.3 Results
 -----------
 
 The table gives the results of make unit with seed 1 on the simulator of
@@ -493,7 +563,7 @@ direction      41,383 results, 0 mismatched, 19 directed checks passed  pass
 formal
 ============== ======================================================== ===============
 
-7.4 Limits
+8.4 Limits
 ----------
 
 The decoder's kill is checked only for an empty output, not for
