@@ -455,8 +455,11 @@ data match in the cycle after a lookup, the only cycle in which early
 recovery uses them. The registered read addresses may differ at other
 times. The proof covers the flop tables of the formal build. The macro
 tables of the large build and the 1,024-entry flop tables of the small
-build were not proved. ``make mutants`` runs this target for every row that
-names it and counts the row as proved only when the proof passes.
+build were not proved. The miter with the small build's configuration,
+run once by hand outside any make target, stopped undecided in its base
+case at step 1, at its 50-minute limit. ``make mutants`` runs this target
+for every row that names it and counts the row as proved only when the
+proof passes.
 
 Row 25 inverted the flush condition of the recovery-in-progress register
 of ebr_resolve. The arbiter no longer has that register or a filter against
