@@ -592,9 +592,7 @@ task automatic late_end();
   finished = 1'b0;
   for (int round = 0; round < LATE_ROUNDS && !directed_over(); round++) begin
     late_round(LATE_SHORT, offset_t'(1), requests);
-    if (requests.size() == 0 || requests[0] != LATE_SHORT) begin
-      efe_fail($sformatf("short loop round %0d: first request is not the loop's window", round));
-    end
+    if (requests.size() == 0) efe_fail($sformatf("short loop round %0d: no request", round));
     foreach (requests[i]) begin
       if (requests[i] != LATE_SHORT) begin
         efe_fail($sformatf("short loop round %0d: request %0d reads 0x%016h, expected only 0x%016h",
