@@ -132,9 +132,21 @@ pnr-layout: pnr-synth
 	set -o pipefail; \
 	$(PNR_FLOW) finish 2>&1 | tee $(PNR_DIR)/flow/flow.log
 
+# Each corner is timed in a session of its own by the block's
+# corner_timing.tcl, run with the flow's settings. The flow's run step drops
+# the tool's exit code, so old reports are removed first and a missing one
+# fails the check.
+PNR_CORNERS      ?= WC BC
+PNR_CORNER_FILES := $(foreach corner,$(PNR_CORNERS),$(PNR_REPORTS)/6_corner_$(corner).rpt)
+
 pnr-check: pnr-layout
-	$(PYTHON) syn/check_layout.py --corner WC --corner BC \
-	  $(PNR_REPORTS)/6_signoff.rpt $(PNR_REPORTS)/5_route_drc.rpt
+	rm -f $(PNR_CORNER_FILES)
+	for corner in $(PNR_CORNERS); do \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corner_timing.tcl) \
+	    RUN_LOG_NAME_STEM=6_corner_$$corner TIMING_CORNER=$$corner || exit 1; \
+	done
+	$(PYTHON) syn/check_layout.py $(addprefix --corner ,$(PNR_CORNERS)) \
+	  --drc $(PNR_REPORTS)/5_route_drc.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_CORNER_FILES)
 
 # equiv_units.py proves the top with every unit a box, compared at its pins
 # like the macros, and then each unit alone against its own text, with the
