@@ -54,16 +54,6 @@ def instances(text, types):
     return found
 
 
-def closure(modules, name):
-    """The module and every module of the netlist below it"""
-    order = [name]
-    for current in order:
-        for child in instances(modules[current], set(modules)).values():
-            if child not in order:
-                order.append(child)
-    return order
-
-
 def count_cells(text, names):
     count = 0
     for line in text.splitlines():
@@ -144,6 +134,36 @@ def reference(options, folder, top, parameters=(), boxes=()):
         (folder / "in" / "ref.v.boxes").write_text("")
 
 
+def boxed_job(options, modules, module, rtl_module, parameters, folder, failures):
+    """Job folder of one netlist module, with every unit below it a box compared
+    at its pins; gives the RTL module and parameters of each unit below it"""
+    (folder / "in").mkdir(parents=True, exist_ok=True)
+    reference(options, folder, rtl_module, parameters=parameters,
+              boxes=[unit for unit in options.unit if unit != rtl_module])
+    boxes = read_boxes(folder / "in" / "ref.v.boxes")
+    reference_instances = instances((folder / "in" / "ref.v").read_text(), set(boxes))
+    netlist_instances = instances(modules[module], set(modules) - {module})
+
+    text = modules[module]
+    children = {}
+    for instance, child in sorted(netlist_instances.items()):
+        if instance not in reference_instances:
+            failures.append(f"{module}: instance {instance} ({child}) is no box of the reference")
+            continue
+        box = reference_instances[instance]
+        children.setdefault(child, boxes[box])
+        pattern = re.compile(r"^(\s*)" + re.escape(child) + r"(\s+\\?" + re.escape(instance) + r"\s*\()",
+                             re.MULTILINE)
+        text, replaced = pattern.subn(r"\g<1>" + box + r"\g<2>", text)
+        if replaced != 1:
+            failures.append(f"{module}: instance {instance} could not be renamed to box {box}")
+    for instance, box in reference_instances.items():
+        if instance not in netlist_instances:
+            failures.append(f"{module}: box {instance} ({box}) has no instance in the netlist")
+    (folder / "in" / "netlist.v").write_text(text)
+    return children
+
+
 def run_job(folder):
     start = time.monotonic()
     with open(folder / "equiv.log", "w") as log:
@@ -180,46 +200,20 @@ def main():
         print(f"equiv: the netlist has no module {options.top}")
         return 1
 
-    # Top with every unit a box, compared at the box pins
+    # The top, then each unit, with every unit below it a box
     jobs = []
-    top_folder = options.dir / options.top
-    (top_folder / "in").mkdir(parents=True, exist_ok=True)
-    reference(options, top_folder, options.top, boxes=options.unit)
-    boxes = read_boxes(top_folder / "in" / "ref.v.boxes")
-    reference_instances = instances((top_folder / "in" / "ref.v").read_text(), set(boxes))
-    netlist_instances = instances(modules[options.top], set(modules) - {options.top})
-
     failures = []
-    top_text = modules[options.top]
-    units = {}
-    for instance, module in sorted(netlist_instances.items()):
-        if instance not in reference_instances:
-            failures.append(f"instance {instance} ({module}) is no box of the reference")
+    pending = [(options.top, options.top, [])]
+    done = set()
+    while pending:
+        module, rtl_module, parameters = pending.pop(0)
+        if module in done:
             continue
-        box = reference_instances[instance]
-        rtl_module, parameters = boxes[box]
-        units.setdefault(module, (rtl_module, parameters, []))[2].append(instance)
-        pattern = re.compile(r"^(\s*)" + re.escape(module) + r"(\s+\\?" + re.escape(instance) + r"\s*\()",
-                             re.MULTILINE)
-        top_text, replaced = pattern.subn(r"\g<1>" + box + r"\g<2>", top_text)
-        if replaced != 1:
-            failures.append(f"instance {instance} could not be renamed to box {box}")
-    for instance, box in reference_instances.items():
-        if instance not in netlist_instances:
-            failures.append(f"box {instance} ({box}) has no instance in the netlist")
-    (top_folder / "in" / "netlist.v").write_text(top_text)
-    jobs.append((options.top, top_folder, options.top, options.top,
-                 count_cells(modules[options.top], set(modules))))
-
-    # Each unit alone against its own text
-    for module, (rtl_module, parameters, placed) in sorted(units.items()):
+        done.add(module)
         folder = options.dir / module
-        (folder / "in").mkdir(parents=True, exist_ok=True)
-        reference(options, folder, rtl_module, parameters=parameters)
-        names = closure(modules, module)
-        (folder / "in" / "netlist.v").write_text("".join(modules[name] for name in names))
-        cells = sum(count_cells(modules[name], set(modules)) for name in names)
-        jobs.append((module, folder, rtl_module, module, cells))
+        children = boxed_job(options, modules, module, rtl_module, parameters, folder, failures)
+        jobs.append((module, folder, rtl_module, module, count_cells(modules[module], set(modules))))
+        pending += [(child, *children[child]) for child in sorted(children)]
 
     for job, folder, golden_top, candidate_top, _ in jobs:
         for library in options.lib:

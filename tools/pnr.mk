@@ -149,9 +149,10 @@ pnr-check: pnr-layout
 	  --drc $(PNR_REPORTS)/5_route_drc.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_CORNER_FILES)
 
 # equiv_units.py proves the top with every unit a box, compared at its pins
-# like the macros, and then each unit alone against its own text, with the
-# control rule on in every job. PNR_EQUIV_NETLIST picks another netlist, such
-# as the synthesized one, and PNR_EQUIV_ONLY runs the named jobs alone.
+# like the macros, and then each unit against its own text, with the units
+# inside it boxed alike, with the control rule on in every job.
+# PNR_EQUIV_NETLIST picks another netlist, such as the synthesized one, and
+# PNR_EQUIV_ONLY runs the named jobs alone.
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR     ?= $(PNR_DIR)/equiv
 PNR_EQUIV_ONLY    ?=
