@@ -152,7 +152,7 @@ def boxed_job(options, modules, module, rtl_module, parameters, folder, failures
             continue
         box = reference_instances[instance]
         children.setdefault(child, boxes[box])
-        pattern = re.compile(r"^(\s*)" + re.escape(child) + r"(\s+\\?" + re.escape(instance) + r"\s*\()",
+        pattern = re.compile(r"^(\s*)\\?" + re.escape(child) + r"(\s+\\?" + re.escape(instance) + r"\s*\()",
                              re.MULTILINE)
         text, replaced = pattern.subn(r"\g<1>" + box + r"\g<2>", text)
         if replaced != 1:
