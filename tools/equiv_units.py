@@ -54,6 +54,12 @@ def instances(text, types):
     return found
 
 
+def clocks_of(text, clocks):
+    """The clocks that are inputs of a netlist module; a module without one is combinational"""
+    return [clock for clock in clocks
+            if re.search(r"\binput\b[^;]*\b" + re.escape(clock) + r"\b", text)]
+
+
 def count_cells(text, names):
     count = 0
     for line in text.splitlines():
@@ -105,7 +111,7 @@ def job_file(golden_top, candidate_top, libraries, clocks, budget, threads, hint
         "golden_x: free",
         "coarse_cells: true",
         "control_rule: on",
-        f"clock: [{quoted}]",
+        *([f"clock: [{quoted}]"] if clocks else []),
         *(["hints: ['in/stages']"] if hints else []),
         f"budget_wall_s: {budget}",
         f"threads: {threads}",
@@ -216,12 +222,13 @@ def main():
         pending += [(child, *children[child]) for child in sorted(children)]
 
     for job, folder, golden_top, candidate_top, _ in jobs:
+        clocks = clocks_of(modules[candidate_top], options.clock)
         for library in options.lib:
             shutil.copy(library, folder / "in")
         if options.hints:
             shutil.copytree(options.hints, folder / "in" / "stages", dirs_exist_ok=True)
         (folder / "job.yaml").write_text(job_file(golden_top, candidate_top, options.lib,
-                                                  options.clock, options.budget, options.threads,
+                                                  clocks, options.budget, options.threads,
                                                   options.hints is not None))
 
     for failure in failures:
