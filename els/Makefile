@@ -175,7 +175,9 @@ include $(TOOLS_DIR)/synth.mk
 # ------------------------------------------------------------------------------
 PNR_BUILD         := large
 PNR_UNITS         := els_reset_sync els_dispatch els_load_queue els_store_queue \
-                     els_load_pipe els_store_pipe els_order els_atomic els_csr
+                     els_load_pipe els_store_pipe els_order els_atomic els_csr \
+                     els_load_queue_entries els_load_queue_park els_load_queue_search \
+                     els_load_queue_limit els_store_search
 GATE_PACKAGES      = rtl/config/$(GATE_BUILD)/els_config_pkg.sv rtl/pkg/els_pkg.sv
 GATE_RESET_TB     := dv/gate/els_gate_reset_tb.sv
 
