@@ -24,9 +24,12 @@ set_propagated_clock [all_clocks]
 source $::env(PLATFORM_DIR)/setRC.tcl
 read_spef $results/6_final.spef
 
-# The port clock follows the tree and the clear pins are timed, as after the
+# The port clock follows the tree, and the clear pins are timed, as after the
 # clock tree in the layout
-source $::env(PRE_CTS_TCL)
+if {[info exists ::env(PRE_CTS_TOOL_TCL)] && $::env(PRE_CTS_TOOL_TCL) ne ""} {
+  source $::env(PRE_CTS_TOOL_TCL)
+}
+unset_path_exceptions -to [all_registers -async_pins]
 
 # ------------------------------------------------------------------------------
 # Slack
