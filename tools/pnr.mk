@@ -7,7 +7,8 @@
 # ------------------------------------------------------------------------------
 # The block's Makefile names its build, constraints, macros, the units that
 # stay modules of their own, and the packages and reset testbench of the gate
-# runs.
+# runs. GATE_TEST_SOURCES adds defines and C models that the block's test run
+# needs beside its testbench.
 PNR_BUILD         ?= large
 PNR_CONFIG        ?= syn/config.mk
 PNR_SDC           ?= syn/$(TOP).sdc
@@ -28,6 +29,7 @@ GATE_TEST         ?=
 GATE_SEED         ?= 1
 GATE_CYCLES       ?= 10000
 GATE_PLUSARGS     ?=
+GATE_TEST_SOURCES ?=
 GATE_TIMEOUT      ?= 3600
 GATE_THREADS      ?= 1
 
@@ -198,7 +200,8 @@ $(GATE_NETLIST): $(GATE_RTL) rtl/$(GATE_BUILD).f $(SYNTH_SDC)
 gate-test: gate-netlist
 	set -o pipefail; \
 	timeout $(GATE_TIMEOUT) $(GATE_SIM) $(GATE_SOURCES) $(ISS_DEFINES) $(TESTBENCH) \
-	  $(ISS_SOURCES) --top $(TB_TOP) --seed $(GATE_SEED) --cache $(PNR_DIR)/gate/cache_test \
+	  $(ISS_SOURCES) $(GATE_TEST_SOURCES) --top $(TB_TOP) --seed $(GATE_SEED) \
+	  --cache $(PNR_DIR)/gate/cache_test \
 	  +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$(GATE_CYCLES) $(GATE_PLUSARGS) \
 	  2>&1 | tee $(PNR_DIR)/gate/test.log
 
