@@ -19,6 +19,7 @@ PNR_MACROS        ?=
 PNR_UNITS         ?=
 PNR_CLOCKS        ?= clk_i
 PNR_RESET         ?= rst_ni
+PNR_MEMORY_LIMIT  ?=
 
 GATE_BUILD        ?= $(PNR_BUILD)
 GATE_PACKAGES     ?=
@@ -55,16 +56,18 @@ CELL_MODELS      := $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) \
 # ------------------------------------------------------------------------------
 # Commands
 # ------------------------------------------------------------------------------
-# The same goal and cell choices as synth.tcl: built for speed, with no
-# fractional drives, scan flops or clock gates, and registers in their own
-# polarity for the equivalence check.
+# The same goal, cell choices and memory limit as synth.tcl: built for speed,
+# with no fractional drives, scan flops or clock gates, and registers in their
+# own polarity for the equivalence check. PNR_MEMORY_LIMIT raises the largest
+# array built from registers (4,096 bits by default).
 GATESYN_CELLS    := --threads $(PNR_CORES) --goal speed --same-polarity \
                     --reset $(PNR_RESET) --ignore-assertions \
                     --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
                     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
                     --dont-use 'SDF*' --dont-use 'ICG*' \
                     $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))
-GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS)
+GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS) \
+                    $(if $(PNR_MEMORY_LIMIT),--mem-max-bits $(PNR_MEMORY_LIMIT))
 
 # Settings of laypnr itself. The virtual clock of the ports follows the
 # arrival of the real clock at the registers (align_clocks.tcl), so that port
