@@ -143,7 +143,10 @@ localparam int  HANDOUT_RUN_CYCLES   = 300;
 
 longint unsigned handouts_past_end;
 
-// Blocks handed to fetch with their start past the last admitted offset
+// Blocks handed to fetch with their start past the last admitted offset. A
+// flat netlist has no fetch unit to probe, so the probe is left out there and
+// straddle_handout fails.
+`ifndef EFE_GATE_LEVEL
 always @(posedge clk_i) begin
   if (rst_ni && u_top.u_fetch.ftq_fetch_block_i.valid && u_top.u_fetch.fetch_ftq_ready_o &&
       !u_top.u_fetch.ftq_fetch_block_i.end_pending &&
@@ -152,6 +155,7 @@ always @(posedge clk_i) begin
     handouts_past_end++;
   end
 end
+`endif
 
 // The run region's second window ends in addi x3, x3, 1, which straddles into
 // the third. The training region jumps from the start of the third window's
@@ -515,6 +519,8 @@ longint unsigned late_end_cycle;
 offset_t         late_end_offset;
 logic            late_ends_taken;
 
+// Left out of a flat netlist like the handout probe, so late_end fails there
+`ifndef EFE_GATE_LEVEL
 always @(posedge clk_i) begin
   if (!rst_ni || u_top.u_fetch.ftq_kill_i.valid) begin
     late_waiting <= 1'b0;
@@ -536,6 +542,7 @@ always @(posedge clk_i) begin
     end
   end
 end
+`endif
 
 function automatic void build_late_loops();
   assembler.at = LATE_SHORT;
