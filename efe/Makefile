@@ -128,3 +128,32 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(SYNTH_LINT) --top $(TOP) \
 	  $(call synth_lint_macros,$(MACRO_MODELS_$*),$(MACRO_CELLS_$*)) -f rtl/$*.f
+
+# ------------------------------------------------------------------------------
+# Gate-level settings
+# ------------------------------------------------------------------------------
+PNR_MACROS         ?= $(SYNTH_MACROS)
+PNR_MEMORY_LIMIT   ?= $(SYNTH_MEMORY_LIMIT)
+GATE_PACKAGES       = rtl/config/$(GATE_BUILD)/efe_config_pkg.sv rtl/pkg/efe_pkg.sv
+GATE_MACRO_MODELS   = $(MACRO_MODELS_large)
+GATE_RESET_TB      := dv/gate/efe_gate_reset_tb.sv
+
+# A random program to its end, with mispredicts, early recoveries, flushes,
+# misses, cancels, prefetches and a register read
+GATE_TEST          ?= random
+GATE_SEED          ?= 101
+GATE_CYCLES        ?= 300000
+GATE_PLUSARGS      ?= +program=random_1 +program_dir=$(PROGRAMS_BUILD_DIR)
+
+# The testbench probes of the fetch unit's ports are left out, because the flat
+# netlist has no such unit. The reference models are compiled in as in every
+# top-level run.
+GATE_TEST_SOURCES   = +define+EFE_GATE_LEVEL $(TB_C_SOURCES)
+
+# The program ends near cycle 17,600 and the run takes under a minute
+GATE_TIMEOUT       ?= 1800
+GATE_THREADS       ?= 2
+
+gate-test: programs
+
+include $(TOOLS_DIR)/pnr.mk
