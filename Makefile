@@ -66,7 +66,7 @@ $(CHECKS):
 OUTSIDE_CI     := synth pnr gate model regress formal-deep
 OUTSIDE_CI_ebr := synth pnr gate regress formal-deep
 OUTSIDE_CI_els := synth pnr gate model regress formal-deep
-OUTSIDE_CI_efe := synth regress
+OUTSIDE_CI_efe := synth pnr gate regress
 
 .PHONY: $(OUTSIDE_CI)
 

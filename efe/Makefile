@@ -92,6 +92,18 @@ SYNTH_MEMORY_LIMIT := 65536
 include $(TOOLS_DIR)/synth.mk
 
 # ------------------------------------------------------------------------------
+# Layout settings
+# ------------------------------------------------------------------------------
+# The layout starts from the same build, macros and memory limit as synthesis.
+# Every unit and the reset synchronizer stay modules of their own.
+PNR_BUILD         := large
+PNR_MACROS        := $(SYNTH_MACROS)
+PNR_MEMORY_LIMIT  := $(SYNTH_MEMORY_LIMIT)
+PNR_UNITS         := efe_reset_sync $(SYNTH_UNITS_efe_top)
+
+include $(TOOLS_DIR)/pnr.mk
+
+# ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
 .PHONY: help lint lint-format format elab
@@ -103,6 +115,8 @@ help:
 	@echo "make test     regression on the simulator"
 	@echo "make mutants  mutant rows, each against its own test"
 	@echo "make synth    synthesis and timing (SYNTH_BUILD=large or small)"
+	@echo "make pnr      layout at both corners, equivalence and gate-level runs"
+	@echo "make pnr-unit layout, check and proof of one unit (PNR_UNIT=module)"
 	@echo "Settings: BUILD_DIR=$(BUILD_DIR) BUILDS='$(BUILDS)' JOBS=$(JOBS)"
 
 lint: lint-format $(addprefix lint-,$(BUILDS) formal)
