@@ -101,8 +101,6 @@ PNR_MACROS        := $(SYNTH_MACROS)
 PNR_MEMORY_LIMIT  := $(SYNTH_MEMORY_LIMIT)
 PNR_UNITS         := efe_reset_sync $(SYNTH_UNITS_efe_top)
 
-include $(TOOLS_DIR)/pnr.mk
-
 # ------------------------------------------------------------------------------
 # Targets
 # ------------------------------------------------------------------------------
@@ -146,8 +144,6 @@ elab-%:
 # ------------------------------------------------------------------------------
 # Gate-level settings
 # ------------------------------------------------------------------------------
-PNR_MACROS         ?= $(SYNTH_MACROS)
-PNR_MEMORY_LIMIT   ?= $(SYNTH_MEMORY_LIMIT)
 GATE_PACKAGES       = rtl/config/$(GATE_BUILD)/efe_config_pkg.sv rtl/pkg/efe_pkg.sv
 GATE_MACRO_MODELS   = $(MACRO_MODELS_large)
 GATE_RESET_TB      := dv/gate/efe_gate_reset_tb.sv
