@@ -9,8 +9,7 @@ import sys
 from pathlib import Path
 
 
-def read_signoff(path, failures):
-    figures = {}
+def read_figures(path, figures, failures):
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         if not line.strip():
             continue
@@ -19,11 +18,13 @@ def read_signoff(path, failures):
             failures.append(f"{path.name}:{number}: cannot read '{line}'")
             continue
         name, scope, text = fields
+        if (name, scope) in figures:
+            failures.append(f"{path.name}:{number}: {name} {scope} is given twice")
+            continue
         try:
             figures[(name, scope)] = float(text)
         except ValueError:
             failures.append(f"{path.name}:{number}: '{text}' is not a number")
-    return figures
 
 
 # The router writes one entry per violation, each opened by its type
@@ -38,19 +39,21 @@ def count_violations(path, failures):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--corner", action="append", required=True)
-    parser.add_argument("signoff", type=Path)
-    parser.add_argument("drc", type=Path)
+    parser.add_argument("--drc", type=Path, required=True)
+    parser.add_argument("figures", type=Path, nargs="+")
     options = parser.parse_args()
 
     failures = []
-    for path in (options.signoff, options.drc):
+    for path in (*options.figures, options.drc):
         if not path.is_file():
             failures.append(f"{path}: report is missing")
     if failures:
         print("\n".join(f"check_layout: FAIL {failure}" for failure in failures))
         return 1
 
-    figures = read_signoff(options.signoff, failures)
+    figures = {}
+    for path in options.figures:
+        read_figures(path, figures, failures)
     violations = count_violations(options.drc, failures)
 
     # Every figure must be present, then within its limit

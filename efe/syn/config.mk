@@ -15,11 +15,9 @@ export SDC_FILE          = $(LAYOUT_DIR)efe_top.sdc
 # Macros
 # ------------------------------------------------------------------------------
 export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                           $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                            $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
                            $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-                           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export MACRO_PLACE_HALO  = 2 2
@@ -31,10 +29,12 @@ export GDS_ALLOW_EMPTY   = fake.*
 # Corners
 # ------------------------------------------------------------------------------
 # The macro libraries have one corner, so both lists take the same files.
-export CORNER            = WC
-export CORNERS           = WC BC
-export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# scenes.tcl gives each corner a timing mode of its own, and names the corners
+# for the reports, so CORNERS is not set here.
+export CORNER                = WC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(LAYOUT_DIR)scenes.tcl
 
 # ------------------------------------------------------------------------------
 # Floorplan and placement

@@ -9,10 +9,16 @@ if {[info exists ::env(PRE_CTS_TOOL_TCL)] && $::env(PRE_CTS_TOOL_TCL) ne ""} {
 
 # The constraints cut the clear pins while the synchronized reset is one
 # unbuffered net. Placement has built its buffer tree by now, so the cut is
-# taken back and clock tree repair sees recovery and removal.
-set clear_pins [all_registers -async_pins]
-unset_path_exceptions -to $clear_pins
+# taken back in the mode of each corner and clock tree repair sees recovery
+# and removal.
+foreach mode {BC WC} {
+  set_mode $mode
+  set clear_pins [all_registers -async_pins]
+  unset_path_exceptions -to $clear_pins
+}
 
 puts "reset_timing: [llength $clear_pins] clear pins are timed from here on"
-report_checks -to $clear_pins -path_delay max
-report_checks -to $clear_pins -path_delay min
+foreach corner {WC BC} {
+  report_checks -to $clear_pins -path_delay max -corner $corner
+  report_checks -to $clear_pins -path_delay min -corner $corner
+}

@@ -1,22 +1,9 @@
 # ==============================================================================
-# signoff_report.tcl : slack per corner, routing and size of the layout
+# signoff_report.tcl : routing and size of the layout
 # ==============================================================================
 
+# Slack is reported by corner_timing.tcl, one corner per session
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
-
-# ------------------------------------------------------------------------------
-# Slack per corner
-# ------------------------------------------------------------------------------
-set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
-close [open $paths_file w]
-foreach corner $::env(CORNERS) {
-  puts $report [format "%-10s %-6s %12.2f" setup $corner [worst_slack -max -corner $corner]]
-  puts $report [format "%-10s %-6s %12.2f" hold  $corner [worst_slack -min -corner $corner]]
-  report_checks -path_delay max -corner $corner -fields {fanout cap slew} -digits 1 \
-    -format full_clock_expanded >> $paths_file
-  report_checks -path_delay min -corner $corner -fields {fanout cap slew} -digits 1 \
-    -format full_clock_expanded >> $paths_file
-}
 
 # ------------------------------------------------------------------------------
 # Unrouted nets
