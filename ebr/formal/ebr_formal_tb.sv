@@ -909,6 +909,13 @@ module ebr_formal_tb
                                 rob_head_q == '0 && rob_tail_q == '0 && commit_wait_q == '0);
   end
 
+  // Queue records by entry, from the banks
+  branch_record_t boq_record[TAGS];
+
+  for (genvar entry = 0; entry < TAGS; entry++) begin : g_boq_record
+    assign boq_record[entry] = u_dut.u_boq.g_bank[entry % WIDTH].u_bank.record_q[entry / WIDTH];
+  end
+
   // Block state against the shadow model
   always_comb begin
     invariant_reset = (u_dut.u_reset_sync.sync_q == release_q[1:0]) &&
@@ -925,9 +932,9 @@ module ebr_formal_tb
     invariant_records = 1'b1;
     for (int index = 0; index < TAGS; index++) begin
       if (live_q[index] &&
-          (u_dut.u_boq.record_q[index].current_taken != current_taken_q[index] ||
-           u_dut.u_boq.record_q[index].current_target != target_of(current_far_q[index]) ||
-           u_dut.u_boq.record_q[index].rob != tag_rob_q[index] ||
+          (boq_record[index].current_taken != current_taken_q[index] ||
+           boq_record[index].current_target != target_of(current_far_q[index]) ||
+           boq_record[index].rob != tag_rob_q[index] ||
            u_dut.u_boq.state_q[index] != (resulted_q[index] ? STATE_RESOLVED
                                                             : STATE_UNRESOLVED))) begin
         invariant_records = 1'b0;

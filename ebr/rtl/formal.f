@@ -3,6 +3,7 @@ rtl/pkg/ebr_pkg.sv
 rtl/common/ebr_reset_sync.sv
 rtl/common/ebr_ram_1r1w.sv
 rtl/common/ebr_ram_1rw.sv
+rtl/boq/ebr_boq_bank.sv
 rtl/boq/ebr_boq.sv
 rtl/checkpoint/ebr_checkpoint_store.sv
 rtl/walker/ebr_rename_log.sv

@@ -59,12 +59,11 @@ module ebr_boq
   // ==========================================================================
   // Storage
   // ==========================================================================
-  branch_record_t                   record_q    [TAGS];
-  branch_state_e  [       TAGS-1:0] state_q;
-  tag_mask_t                        live_q;
-  tag_t                             head_q;
-  tag_t                             tail_q;
-  logic           [TAG_COUNT_W-1:0] free_tags_q;
+  branch_state_e [       TAGS-1:0] state_q;
+  tag_mask_t                       live_q;
+  tag_t                            head_q;
+  tag_t                            tail_q;
+  logic          [TAG_COUNT_W-1:0] free_tags_q;
 
   assign boq_live_q      = live_q;
   assign boq_head_q      = head_q;
@@ -333,44 +332,90 @@ module ebr_boq
   end
 
   // ==========================================================================
-  // Record array
+  // Record banks
   // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < TAGS; entry++) begin
-      if (entry_open_a[entry]) begin
-        record_q[entry] <= bank_record_a[bank_t'(entry)];
-      end else if (entry_winner_r2[entry]) begin
-        record_q[entry].current_taken  <= resolve_recovery_r2.taken;
-        record_q[entry].current_target <= resolve_recovery_r2.target;
-        if (resolve_recovery_r2.early) begin
-          record_q[entry].record <= resolve_recovery_r2.record;
-        end
-      end
-    end
-  end
+  // Each bank holds the entries of one write port. A read selects the row in
+  // every bank and then the bank. The bank number is a parameter, so each
+  // bank is a module of its own that synthesis builds in place, with the
+  // timing of the whole design, rather than once for all banks.
+  typedef logic [BOQ_ROW_W-1:0] row_t;
 
-  // ==========================================================================
-  // Read ports
-  // ==========================================================================
   // An index past the last entry reads entry 0, so that simulation and the
   // netlist agree when TAGS is not a power of two.
   function automatic logic [TAG_INDEX_W-1:0] read_entry(input logic [TAG_INDEX_W-1:0] index);
     return (32'(index) < TAGS) ? index : '0;
   endfunction
 
+  function automatic row_t row_of(input logic [TAG_INDEX_W-1:0] entry);
+    return row_t'(entry >> SLOT_W);
+  endfunction
+
+  logic           [      PORTS-1:0][TAG_INDEX_W-1:0] resolve_entry_r1;
+  logic           [TAG_INDEX_W-1:0]                  winner_entry_r2;
+  logic           [TAG_INDEX_W-1:0]                  early_entry_e2;
+  logic           [TAG_INDEX_W-1:0]                  resolve_early_entry_r2;
+  row_t           [      PORTS-1:0]                  resolve_row_r1;
+  row_t                                              winner_row_r2;
+  row_t                                              early_row_e2;
+  row_t                                              resolve_early_row_r2;
+  branch_record_t [      PORTS-1:0]                  bank_resolve_record_r1      [WIDTH];
+  branch_record_t                                    bank_winner_record_r2       [WIDTH];
+  branch_record_t                                    bank_early_record_e2        [WIDTH];
+  branch_record_t                                    bank_resolve_early_record_r2[WIDTH];
+  rob_t                                              bank_oldest_rob             [WIDTH];
+  tag_mask_t                                         oldest_onehot;
+
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      boq_resolve_record_r1[port] = record_q[read_entry(resolve_boq_tag_r1[port].index)];
-      boq_resolve_state_r1[port]  = state_q[read_entry(resolve_boq_tag_r1[port].index)];
+      resolve_entry_r1[port] = read_entry(resolve_boq_tag_r1[port].index);
+      resolve_row_r1[port]   = row_of(resolve_entry_r1[port]);
     end
   end
 
-  assign boq_resolve_record_r2       = record_q[read_entry(resolve_boq_winner_r2.index)];
+  assign winner_entry_r2        = read_entry(resolve_boq_winner_r2.index);
+  assign early_entry_e2         = read_entry(early_boq_tag_e2.index);
+  assign resolve_early_entry_r2 = read_entry(resolve_boq_early_tag_r2.index);
+  assign winner_row_r2          = row_of(winner_entry_r2);
+  assign early_row_e2           = row_of(early_entry_e2);
+  assign resolve_early_row_r2   = row_of(resolve_early_entry_r2);
 
-  assign boq_early_record_e2         = record_q[read_entry(early_boq_tag_e2.index)];
-  assign boq_early_state_e2          = state_q[read_entry(early_boq_tag_e2.index)];
-  assign boq_resolve_early_record_r2 = record_q[read_entry(resolve_boq_early_tag_r2.index)];
-  assign boq_resolve_early_state_r2  = state_q[read_entry(resolve_boq_early_tag_r2.index)];
+  for (genvar bank = 0; bank < WIDTH; bank++) begin : g_bank
+    ebr_boq_bank #(
+      .BANK(bank)
+    ) u_bank (
+      .clk_i                           (clk_i),
+      .boq_bank_open_a                 (entry_open_a),
+      .boq_bank_record_a               (bank_record_a[bank]),
+      .boq_bank_winner_r2              (entry_winner_r2),
+      .resolve_bank_taken_r2           (resolve_recovery_r2.taken),
+      .resolve_bank_target_r2          (resolve_recovery_r2.target),
+      .resolve_bank_early_r2           (resolve_recovery_r2.early),
+      .resolve_bank_record_r2          (resolve_recovery_r2.record),
+      .boq_bank_resolve_row_r1         (resolve_row_r1),
+      .bank_boq_resolve_record_r1      (bank_resolve_record_r1[bank]),
+      .boq_bank_winner_row_r2          (winner_row_r2),
+      .bank_boq_winner_record_r2       (bank_winner_record_r2[bank]),
+      .boq_bank_early_row_e2           (early_row_e2),
+      .bank_boq_early_record_e2        (bank_early_record_e2[bank]),
+      .boq_bank_resolve_early_row_r2   (resolve_early_row_r2),
+      .bank_boq_resolve_early_record_r2(bank_resolve_early_record_r2[bank]),
+      .boq_bank_oldest                 (oldest_onehot),
+      .bank_boq_oldest_rob             (bank_oldest_rob[bank])
+    );
+  end
+
+  // Bank select
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      boq_resolve_record_r1[port] = bank_resolve_record_r1[bank_t'(resolve_entry_r1[port])][port];
+      boq_resolve_state_r1[port]  = state_q[read_entry(resolve_boq_tag_r1[port].index)];
+    end
+    boq_resolve_record_r2       = bank_winner_record_r2[bank_t'(winner_entry_r2)];
+    boq_early_record_e2         = bank_early_record_e2[bank_t'(early_entry_e2)];
+    boq_early_state_e2          = state_q[read_entry(early_boq_tag_e2.index)];
+    boq_resolve_early_record_r2 = bank_resolve_early_record_r2[bank_t'(resolve_early_entry_r2)];
+    boq_resolve_early_state_r2  = state_q[read_entry(resolve_boq_early_tag_r2.index)];
+  end
 
   // ==========================================================================
   // Oldest unresolved branch
@@ -381,7 +426,6 @@ module ebr_boq
   tag_mask_t                   pending;
   tag_mask_t                   upper_pending;
   tag_mask_t                   lower_pending;
-  tag_mask_t                   oldest_onehot;
   logic                        upper_found;
   logic      [TAG_INDEX_W-1:0] oldest_index;
   rob_t                        oldest_rob;
@@ -431,12 +475,14 @@ module ebr_boq
 
   always_comb begin
     oldest_index = '0;
-    oldest_rob   = '0;
     for (int entry = 0; entry < TAGS; entry++) begin
       if (oldest_onehot[entry]) begin
         oldest_index |= TAG_INDEX_W'(entry);
-        oldest_rob |= record_q[entry].rob;
       end
+    end
+    oldest_rob = '0;
+    for (int bank = 0; bank < WIDTH; bank++) begin
+      oldest_rob |= bank_oldest_rob[bank];
     end
   end
 

@@ -39,6 +39,8 @@ package ebr_pkg;
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned RECORD_W = (EVENT_RECORDS > 1) ? $clog2(EVENT_RECORDS) : 1;
   localparam int unsigned LOG_BANK_ENTRIES = ROB_ENTRIES / WIDTH;
+  localparam int unsigned BOQ_ROWS = TAGS / WIDTH;
+  localparam int unsigned BOQ_ROW_W = (BOQ_ROWS > 1) ? $clog2(BOQ_ROWS) : 1;
 
   // --------------------------------------------------------------------------
   // Indices with one wrap bit
