@@ -44,8 +44,9 @@ TESTBENCH   := -f dv/tb.f
 # ------------------------------------------------------------------------------
 PNR_BUILD         := large
 PNR_MACROS        := fakeregfile_32x46 fakeram7_256x32
-PNR_UNITS         := ebr_reset_sync ebr_boq ebr_checkpoint_store ebr_walker ebr_resolve \
-                     ebr_frontend_repair ebr_event_collector ebr_early_recovery ebr_csr
+PNR_UNITS         := ebr_reset_sync ebr_boq ebr_boq_bank ebr_checkpoint_store ebr_walker \
+                     ebr_rename_log ebr_resolve ebr_frontend_repair ebr_event_collector \
+                     ebr_early_recovery ebr_csr
 GATE_PACKAGES      = rtl/config/$(GATE_BUILD)/ebr_config_pkg.sv rtl/pkg/ebr_pkg.sv
 GATE_MACRO_MODELS  = $(MACRO_MODELS_large)
 GATE_RESET_TB     := dv/gate/ebr_gate_reset_tb.sv

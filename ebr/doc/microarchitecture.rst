@@ -68,6 +68,11 @@ allocates a branch, every entry of the window is written, and an entry that
 no slot reaches takes zeros. Such an entry is free and its record is never
 read. Live and state bits are set for the allocated entries only.
 
+Each bank is a module of its own inside the queue (``ebr_boq_bank``). Bank
+b holds the entries whose tag index is b modulo W, entry e at row e / W. A
+record read selects the row in every bank and then the bank by the low index
+bits.
+
 2.2 Resolution and recovery
 ---------------------------
 
@@ -243,7 +248,7 @@ The table lists the storage of the large build.
 ============================ ===================== ===========================================
 Structure                    Size                  Kind
 ============================ ===================== ===========================================
-Branch records               128 x about 330 bits  flops
+Branch records               128 x about 330 bits  flops, 8 banks of 16 by tag index
 Checkpoint RAM               32 x 585 bits         13 ASAP7 1R1W register-file macros (32 x 46)
 Speculative and committed    2 x 576 bits          flops
 maps, working map            576 bits              flops
