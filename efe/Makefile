@@ -71,7 +71,7 @@ mutants: programs
 # ------------------------------------------------------------------------------
 SYNTH_TOP           := efe_top
 SYNTH_SDC           := syn/efe_top.sdc
-SYNTH_MACROS        := fakeregfile_64x64 fakeram7_64x256 fakeram7_256x256
+SYNTH_MACROS        := fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
 SYNTH_UNITS_efe_top := efe_predict efe_btb efe_direction efe_target efe_train efe_ftq \
                        efe_fetch efe_decode efe_uop_cache efe_uop_queue efe_csr
 

@@ -60,12 +60,9 @@ module efe_ram_1r1w #(
   end else begin : g_macros
 
     // ========================================================================
-    // ASAP7 fakeregfile tiles, 64 words deep
+    // ASAP7 fakeregfile tiles, 128 words deep where the array allows
     // ========================================================================
-    // Deep arrays are also built from 64-word tiles. The router could not
-    // reach the pins of the 128-word tile without spacing violations against
-    // its power rails, which start right behind the pins.
-    localparam int unsigned MACRO_DEPTH = 64;
+    localparam int unsigned MACRO_DEPTH = (DEPTH >= 128) ? 128 : 64;
     localparam int unsigned MACRO_WIDTH = 64;
     localparam int unsigned MACRO_ADDRESS_W = $clog2(MACRO_DEPTH);
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -103,17 +100,31 @@ module efe_ram_1r1w #(
       assign row_write_enable = write_enable_i & (write_row == ROW_W'(row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_64x64 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (row_read_enable),
-          .raddr_in (read_address_full[MACRO_ADDRESS_W-1:0]),
-          .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wclk     (clk_i),
-          .wen_in   (row_write_enable),
-          .waddr_in (write_address_full[MACRO_ADDRESS_W-1:0]),
-          .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}})
-        );
+        if (MACRO_DEPTH == 128) begin : g_deep
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (row_read_enable),
+            .raddr_in (read_address_full[MACRO_ADDRESS_W-1:0]),
+            .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk_i),
+            .wen_in   (row_write_enable),
+            .waddr_in (write_address_full[MACRO_ADDRESS_W-1:0]),
+            .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end else begin : g_shallow
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (row_read_enable),
+            .raddr_in (read_address_full[MACRO_ADDRESS_W-1:0]),
+            .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk_i),
+            .wen_in   (row_write_enable),
+            .waddr_in (write_address_full[MACRO_ADDRESS_W-1:0]),
+            .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
       end
     end
 
