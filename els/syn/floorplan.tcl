@@ -10,9 +10,14 @@ if {[info exists ::env(PRE_FLOORPLAN_TOOL_TCL)] && $::env(PRE_FLOORPLAN_TOOL_TCL
 # ------------------------------------------------------------------------------
 # Synchronizer cells and nets
 # ------------------------------------------------------------------------------
-# Repair must not resize, buffer or rewire the synchronizer, or its routed
-# netlist gains pins that its text does not have. The nets at its ports are
-# left free, because the clock tree and the reset tree are built outside it.
+# Repair must not resize, buffer or rewire the synchronizer's registers or
+# the nets among its cells, or its routed netlist gains pins that its text
+# does not have. The nets at its ports are left free, because the clock tree
+# and the reset tree are built outside it. The gates that drive its ports are
+# left free too: an output copy reaches a block port through one inverter,
+# and only behind it can repair add the hold delay that the fast corner
+# needs. Gates whose outputs stay inside, such as the tie cell of the first
+# stage, are kept.
 set untouched_module els_reset_sync
 
 # Tops whose text instantiates the synchronizer
@@ -31,11 +36,40 @@ foreach module_inst [$block getModInsts] {
   }
 }
 
+# A net is inside when every pin on it belongs to the synchronizer
+proc inside_net {net module_name} {
+  if {[llength [$net getBTerms]] > 0} {
+    return 0
+  }
+  foreach pin [$net getITerms] {
+    set owner [[$pin getInst] getModule]
+    if {$owner eq "NULL" || [$owner getName] ne $module_name} {
+      return 0
+    }
+  }
+  return 1
+}
+
+# A gate that drives a net leaving the synchronizer is left free
+proc drives_out {inst module_name} {
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if {[$iterm isOutputSignal] && $net ne "NULL" && ![inside_net $net $module_name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
 set cells {}
+set kept {}
 foreach inst [$block getInsts] {
   set module [$inst getModule]
   if {$module ne "NULL" && [$module getName] eq $untouched_module} {
     lappend cells $inst
+    if {[[$inst getMaster] isSequential] || ![drives_out $inst $untouched_module]} {
+      lappend kept $inst
+    }
   }
 }
 if {[llength $cells] == 0} {
@@ -46,25 +80,21 @@ if {[llength $cells] == 0} {
   return
 }
 
+foreach inst $kept {
+  $inst setDoNotTouch 1
+}
+
 set nets {}
 foreach inst $cells {
-  $inst setDoNotTouch 1
   foreach iterm [$inst getITerms] {
     set net [$iterm getNet]
     if {$net eq "NULL" || [$net isSpecial] || [$net isDoNotTouch]} {
       continue
     }
-    set inside [expr {[llength [$net getBTerms]] == 0}]
-    foreach pin [$net getITerms] {
-      set owner [[$pin getInst] getModule]
-      if {$owner eq "NULL" || [$owner getName] ne $untouched_module} {
-        set inside 0
-      }
-    }
-    if {$inside} {
+    if {[inside_net $net $untouched_module]} {
       $net setDoNotTouch 1
       lappend nets $net
     }
   }
 }
-puts "floorplan: $untouched_module keeps [llength $cells] cells and [llength $nets] inner nets"
+puts "floorplan: $untouched_module keeps [llength $kept] of its [llength $cells] cells and [llength $nets] inner nets"
