@@ -166,7 +166,7 @@ PNR_EQUIV         := $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(TOP) \
                      --threads $(PNR_CORES) --budget $(PNR_EQUIV_BUDGET) \
                      $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
                      $(addprefix --unit ,$(PNR_UNITS)) $(addprefix --clock ,$(PNR_CLOCKS)) \
-                     $(addprefix --only ,$(PNR_EQUIV_ONLY))
+                     $(foreach job,$(PNR_EQUIV_ONLY),--only '$(job)')
 
 pnr-equiv: pnr-layout
 	rm -rf $(PNR_EQUIV_DIR)
