@@ -73,10 +73,12 @@ GATESYN_FLAGS    := --top $(TOP) $(GATESYN_CELLS) \
 # arrival of the real clock at the registers (align_clocks.tcl), so that port
 # budgets count from the neighbours' clock pins. The block's pre-CTS hook
 # sources it from PRE_CTS_TOOL_TCL, and it is the hook ahead of routing and
-# of the final report. The environment variable PNR_ALIGN_VIRTUAL_CLOCKS=1
-# did not do this in the flow. The clock tree is built with a limit on skew,
-# without which a tree of 55,000 sinks came out 6 to 14 levels deep, with
-# 313 ps of skew and hold misses at most registers. With units, the design
+# of the final report. signoff_report.tcl, the hook after the final report,
+# counts unrouted nets, cells and area for check_layout.py. The environment
+# variable PNR_ALIGN_VIRTUAL_CLOCKS=1 did not do this in the flow. The clock
+# tree is built with a limit on skew, without which a tree of 55,000 sinks
+# came out 6 to 14 levels deep, with 313 ps of skew and hold misses at most
+# registers. With units, the design
 # is linked with its hierarchy and keep_units.tcl keeps every module port
 # from the floorplan on: the block's floorplan hook sources it from
 # PRE_FLOORPLAN_TOOL_TCL, and it is the hook of each placement step.
@@ -98,7 +100,8 @@ PNR_FLOW         := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL PRE_CTS_TOOL_TCL=$(P
                     NUM_CORES=$(PNR_CORES) \
                     CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CTS_MAX_SKEW)' \
                     PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_ALIGN_HOOK) \
-                    PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK)
+                    PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK) \
+                    POST_FINAL_REPORT_TCL=$(TOOLS_DIR)/signoff_report.tcl
 
 PNR_RESULTS      := $(PNR_DIR)/flow/results/asap7/$(TOP)/base
 PNR_REPORTS      := $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
@@ -137,20 +140,19 @@ pnr-layout: pnr-synth
 	set -o pipefail; \
 	$(PNR_FLOW) finish 2>&1 | tee $(PNR_DIR)/flow/flow.log
 
-# Each corner is timed in a session of its own by the block's
-# corner_timing.tcl, run with the flow's settings. The flow's run step drops
-# the tool's exit code, so old reports are removed first and a missing one
-# fails the check.
+# Each corner is timed in a session of its own by corner_timing.tcl, run
+# with the flow's settings. The flow's run step drops the tool's exit code,
+# so old reports are removed first and a missing one fails the check.
 PNR_CORNERS      ?= WC BC
 PNR_CORNER_FILES := $(foreach corner,$(PNR_CORNERS),$(PNR_REPORTS)/6_corner_$(corner).rpt)
 
 pnr-check: pnr-layout
 	rm -f $(PNR_CORNER_FILES)
 	for corner in $(PNR_CORNERS); do \
-	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/corner_timing.tcl) \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(TOOLS_DIR)/corner_timing.tcl \
 	    RUN_LOG_NAME_STEM=6_corner_$$corner TIMING_CORNER=$$corner || exit 1; \
 	done
-	$(PYTHON) syn/check_layout.py $(addprefix --corner ,$(PNR_CORNERS)) \
+	$(PYTHON) $(TOOLS_DIR)/check_layout.py $(addprefix --corner ,$(PNR_CORNERS)) \
 	  --drc $(PNR_REPORTS)/5_route_drc.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_CORNER_FILES)
 
 # equiv_units.py proves the top with every unit a box, compared at its pins

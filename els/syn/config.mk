@@ -38,6 +38,7 @@ export HOLD_SLACK_MARGIN = 10
 # ------------------------------------------------------------------------------
 # Hooks
 # ------------------------------------------------------------------------------
-export PRE_FLOORPLAN_TCL     = $(LAYOUT_DIR)floorplan.tcl
-export PRE_CTS_TCL           = $(LAYOUT_DIR)reset_timing.tcl
-export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
+# The report of routing and size after the last step is common to the blocks
+# and is set by the layout make include.
+export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)floorplan.tcl
+export PRE_CTS_TCL       = $(LAYOUT_DIR)reset_timing.tcl
